@@ -1,0 +1,737 @@
+Andradite-VCU interface
+=======================
+
+Andradite-VCU (``avc_vcu``) is the commit logic of a four-lane RISC-V vector
+unit with VLEN = 256. It holds up to 16 vector instructions between dispatch
+from the scalar core and retirement, and decides for each one whether it traps,
+trims vl or completes. The functional units (FUs), the load-store unit (LSU)
+and the clock-gate controller sit outside it and talk to it through the ports
+below. This document gives everything that can be seen at those ports, so that
+you can build a model of the block from it alone. The types are in
+``rtl/avc_pkg.sv``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk`` (400 MHz), and one synchronous active-low
+reset, ``i_rst_n``. Every port is sampled on the rising edge of ``i_clk``.
+
+A cycle in which ``i_rst_n`` is low is a reset cycle. At the end of a reset
+cycle every control state is cleared: the op table is empty, no entry is
+resolved, the resolution horizon and the answer horizon are forgotten, every
+sticky error bit is low, and every clock-enable request is low. During a reset
+cycle no port accepts a transfer and every valid, grant, request and accept
+output is low, whatever the inputs. The first cycle in which ``i_rst_n`` is
+high is an ordinary cycle with an empty table: ``o_disp_ready`` can be high and
+a dispatch in that cycle is accepted. Storage that is written only at dispatch
+(entry fields, bitmaps, flags) is not reset and is never read before it is
+written.
+
+Inputs from the other side must still obey their own rules across a reset: any
+instruction dispatched before the reset is gone, and reports, requests and
+translations for tags from before the reset must not be sent after it.
+
+Parameters and sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Meaning
+   * - ``VLEN``
+     - 256
+     - Bits in one vector register, which is one element group
+   * - ``NUM_ENTRIES``
+     - 16
+     - Op table entries; the VCU tag is the entry index (4 bits)
+   * - ``MAX_GROUPS``
+     - 8
+     - Groups one entry can track
+   * - ``MAX_ELEMS``
+     - 256
+     - Elements one entry can track; vl is 9 bits, vstart 8 bits
+   * - ``NUM_FUS``
+     - 5
+     - Load, store, multiply-add, integer, permute and reduction
+   * - ``NUM_LANES``
+     - 4
+     - 64-bit lanes
+   * - ``XLATE_PORTS``
+     - 2
+     - Translation reports a cycle
+   * - ``KILL_DRAIN``
+     - 4
+     - Cycles after a kill in which reports for killed tags may still arrive
+   * - ``SCALAR_TAG_W``
+     - 7
+     - Scalar reorder-buffer tag, with its wrap bit
+
+The formal proofs build every unit with 4 entries and 8 elements
+(``NUM_ENTRIES = 4``, ``VLEN = 32``, ``MAX_GROUPS = 2``). Struct fields keep
+their full widths in that build and the unused upper bits are zero.
+
+Scalar tags
+~~~~~~~~~~~
+
+A scalar tag ``a`` is older than ``b`` when ``a[5:0] < b[5:0]`` and the wrap
+bits are equal, or ``a[5:0] > b[5:0]`` and the wrap bits differ. The scalar
+core keeps every tag that it sends within 64 of every tag in flight, so the
+compare is always valid.
+
+Functional units and op classes
+-------------------------------
+
+An instruction's op class names the FU that executes it, and the FU ports are
+indexed by the same number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Executes
+   * - 0
+     - ``FU_LOAD``
+     - Vector loads
+   * - 1
+     - ``FU_STORE``
+     - Vector stores
+   * - 2
+     - ``FU_MAC``
+     - Multiply, multiply-add and floating point
+   * - 3
+     - ``FU_ALU``
+     - Integer, fixed point, mask and move
+   * - 4
+     - ``FU_PERM``
+     - Permute, gather, slide, compress and reductions
+
+Loads and stores are memory entries. Every other class is arithmetic.
+
+Groups and elements
+-------------------
+
+An entry covers the element groups that hold its destination, or for a store
+its data, at the effective element width EEW given at dispatch. One group holds
+``E = VLEN / EEW`` elements, so group ``g`` holds elements ``[g*E, (g+1)*E)``.
+Every rule on elements and groups uses the effective length ``evl`` given at
+dispatch. The architectural ``vl`` is used only for the retire record and the
+trim.
+
+The scalar core computes ``evl`` as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - evl
+   * - Ordinary instructions
+     - vl
+   * - Whole-register loads and stores (``vl<nf>re<eew>``, ``vs<nf>r``)
+     - NFIELDS * VLEN / EEW
+   * - Whole-register moves (``vmv<nr>r.v``)
+     - NREG * VLEN / SEW
+   * - Mask loads and stores (``vlm.v``, ``vsm.v``)
+     - ceil(vl / 8), with EEW = 8
+
+The group mode given at dispatch sets the range of groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group mode
+     - Used for
+     - Groups
+   * - ``GRP_RANGE``
+     - Everything else
+     - ``vstart / E`` to ``(evl - 1) / E``; none when ``vstart >= evl``
+   * - ``GRP_SINGLE``
+     - Reductions and mask-producing instructions
+     - Group 0 when ``vstart < evl``; none otherwise
+   * - ``GRP_SCALAR``
+     - ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``
+     - Group 0 always, because these write their scalar result whatever vl is
+
+A segment access with ``nf`` fields (``nf_m1 = nf - 1``) tracks ``nf`` groups
+for each element group, numbered element-group-major as ``g*nf + field``. The
+scalar core never dispatches a segment access whose last tracked group number
+exceeds 7. FUs and the LSU name a group by its element group and field, so for
+every access that is not a segment access the field is 0.
+
+An entry with no groups has no elements, is cleared at dispatch and has
+completed all its groups at dispatch.
+
+The lanes of an entry cover its destination and every source: the number of
+bits is ``evl`` times the widest of EEW, ``src_eew`` and ``idx_eew``, and the
+entry uses the lowest ``ceil(bits / 64)`` lanes, or all four from 256 bits up.
+Permute-class entries use every lane.
+
+Ports
+-----
+
+Every payload type below is a packed struct of ``avc_pkg``. Every port has a
+valid bit, except the level signals noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Vector unit clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_test_en``
+     - in
+     - 1
+     - Opens every clock gate for scan; low in function
+   * - ``i_disp_valid``
+     - in
+     - 1
+     - Dispatch request
+   * - ``i_disp``
+     - in
+     - ``dispatch_t``
+     - Instruction to dispatch
+   * - ``o_disp_ready``
+     - out
+     - 1
+     - Dispatch accepted in this cycle when valid is high
+   * - ``o_disp_tag``
+     - out
+     - ``vcu_tag_t``
+     - VCU tag given to the accepted instruction
+   * - ``i_resolve_valid``
+     - in
+     - 1
+     - New resolution horizon
+   * - ``i_resolve_stag``
+     - in
+     - ``scalar_tag_t``
+     - Every instruction at or older than this tag is resolved
+   * - ``i_flush_valid``
+     - in
+     - 1
+     - Scalar branch flush
+   * - ``i_flush_stag``
+     - in
+     - ``scalar_tag_t``
+     - Every instruction younger than this tag is removed
+   * - ``i_wr_req_valid``
+     - in
+     - ``[NUM_FUS]``
+     - Write request from each FU
+   * - ``i_wr_req``
+     - in
+     - ``write_req_t [NUM_FUS]``
+     - Tag, group and field of the request
+   * - ``o_wr_grant``
+     - out
+     - ``[NUM_FUS]``
+     - Request granted in the same cycle
+   * - ``o_wr_elem_limit``
+     - out
+     - ``[NUM_FUS][VL_W]``
+     - Elements at or above this index must not be written
+   * - ``i_cpl_valid``
+     - in
+     - ``[NUM_FUS]``
+     - Completion report from each FU
+   * - ``i_cpl``
+     - in
+     - ``complete_t [NUM_FUS]``
+     - Tag, group, field, fflags and vxsat of the completed group
+   * - ``i_xlate_valid``
+     - in
+     - ``[XLATE_PORTS]``
+     - Translation report from the LSU
+   * - ``i_xlate``
+     - in
+     - ``xlate_t [XLATE_PORTS]``
+     - Cleared range, or one faulting element with cause and tval
+   * - ``o_ans_valid``
+     - out
+     - 1
+     - Cannot-trap horizon moved
+   * - ``o_ans_stag``
+     - out
+     - ``scalar_tag_t``
+     - Every instruction up to and including this tag cannot trap
+   * - ``o_ans_event_valid``
+     - out
+     - 1
+     - Trap or trim for the instruction just past the horizon
+   * - ``o_ans_event``
+     - out
+     - ``answer_t``
+     - Kind, scalar tag, cause, tval, vstart and vl of the event
+   * - ``o_ret_valid``
+     - out
+     - 1
+     - Retire record
+   * - ``o_ret``
+     - out
+     - ``retire_t``
+     - Scalar tag, VCU tag, outcome, vstart, vl and accrued flags
+   * - ``o_kill_valid``
+     - out
+     - 1
+     - Kill broadcast
+   * - ``o_kill_mask``
+     - out
+     - ``[NUM_ENTRIES]``
+     - VCU tags killed
+   * - ``o_rel_valid``
+     - out
+     - 1
+     - Store release update
+   * - ``o_rel``
+     - out
+     - ``release_t``
+     - Store tag and element limit released to memory
+   * - ``o_chain_live``
+     - out
+     - ``[NUM_ENTRIES]``
+     - Level: the entry's chaining producer is still in flight
+   * - ``o_chain_groups``
+     - out
+     - ``[NUM_ENTRIES][MAX_GROUPS]``
+     - Level: groups of the producer that have completed
+   * - ``i_flagq_valid``
+     - in
+     - 1
+     - Scalar access to fflags, vxsat, vcsr or fcsr is waiting
+   * - ``i_flagq_stag``
+     - in
+     - ``scalar_tag_t``
+     - Scalar tag of that access
+   * - ``o_flagq_settled``
+     - out
+     - 1
+     - No older flag producer is in flight
+   * - ``i_irq_pending``
+     - in
+     - 1
+     - Level: an interrupt waits on the vector unit
+   * - ``o_irq_accept_valid``
+     - out
+     - 1
+     - Interrupt accepted
+   * - ``o_irq_accept``
+     - out
+     - ``irq_accept_t``
+     - Scalar tag, after flag and vstart of the interrupt point
+   * - ``i_wake_valid``
+     - in
+     - 1
+     - Wake hint from scalar decode
+   * - ``i_wake``
+     - in
+     - ``wake_t``
+     - Op class and lane mask of the coming instruction
+   * - ``o_fu_ce_req``
+     - out
+     - ``[NUM_FUS]``
+     - Level: clock-enable request for each FU
+   * - ``i_fu_ce_ack``
+     - in
+     - ``[NUM_FUS]``
+     - Level: clock-enable acknowledge for each FU
+   * - ``o_lane_ce_req``
+     - out
+     - ``[NUM_LANES]``
+     - Level: clock-enable request for each lane
+   * - ``i_lane_ce_ack``
+     - in
+     - ``[NUM_LANES]``
+     - Level: clock-enable acknowledge for each lane
+   * - ``o_err_status``
+     - out
+     - ``[ERR_W]``
+     - Level: sticky protocol error bits
+
+Dispatch
+--------
+
+The scalar core presents instructions in program order, one a cycle, with
+``i_disp_valid``. A transfer takes place in a cycle in which both
+``i_disp_valid`` and ``o_disp_ready`` are high, and the instruction then owns
+the VCU tag ``o_disp_tag`` of that cycle. ``o_disp_ready`` never depends on
+``i_disp_valid``. It is high when an entry is free, no drain window is open and
+the block is not in reset. A slot whose entry retires in the same cycle counts
+as free. Dispatch is speculative: the scalar core may still flush it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``dispatch_t``
+     - Meaning
+   * - ``stag``
+     - Scalar tag
+   * - ``op_class``
+     - FU that executes it
+   * - ``mem_mode``
+     - Unit-stride, strided, indexed, fault-only-first, whole-register or
+       mask; read only for memory entries
+   * - ``nf_m1``
+     - Fields minus one of a segment access, else 0
+   * - ``eew``
+     - Destination or data EEW
+   * - ``src_eew``
+     - Widest source EEW (2*SEW for narrowing)
+   * - ``idx_eew``
+     - Index EEW of an indexed access, else equal to ``eew``
+   * - ``vl``
+     - Architectural vl, 0 to 256
+   * - ``evl``
+     - Effective length, as above
+   * - ``vstart``
+     - vstart at dispatch
+   * - ``group_mode``
+     - Group range rule, as above
+   * - ``no_stop``
+     - Never stopped mid-instruction by an interrupt (reductions,
+       ``vcompress.vm``, ``viota.m``)
+   * - ``flag_fp``
+     - Can set fflags
+   * - ``flag_sat``
+     - Can set vxsat
+   * - ``chain_valid``
+     - The instruction reads the result of an in-flight producer
+   * - ``chain_tag``
+     - VCU tag of that producer
+
+A chained instruction is live when its named producer is valid and is neither
+retiring nor killed in the dispatch cycle. Otherwise the producer has already
+left and every group reads as ready. While the consumer is live,
+``o_chain_live`` is high for its tag and ``o_chain_groups`` gives the
+producer's completed groups. When the producer retires or is killed,
+``o_chain_live`` falls in the next cycle and ``o_chain_groups`` reads all ones.
+A consumer that is not live, or an entry that names no producer, reads all
+ones. For a free entry both outputs are 0.
+
+Resolution
+----------
+
+``i_resolve_stag`` with ``i_resolve_valid`` moves the resolution horizon. Every
+entry whose scalar tag is at or older than the horizon is resolved, and an
+entry dispatched later with a tag at or older than the last horizon is resolved
+from its dispatch cycle. The horizon only moves forward. Only resolved entries
+change architectural state. A resolved entry is never flushed.
+
+Timing: an entry is resolved, for the write grant and retirement, from the
+cycle after the horizon that covers it is presented (or from the cycle after
+its dispatch, whichever is later).
+
+Translation reports
+-------------------
+
+The LSU sends up to two translation reports a cycle for memory entries, in any
+element order and any mix of entries. A report with ``fault`` low clears the
+elements ``[lo, hi]``. A report with ``fault`` high names the single faulting
+element ``lo``, with ``cause`` and ``tval``, and ``hi`` is ignored. The LSU
+reports every element in ``[vstart, evl)`` exactly once, masked-off elements as
+cleared, and need not report elements above a fault. Two reports in one cycle
+may name the same entry.
+
+A memory entry is cleared when every element in ``[vstart, evl)`` has cleared.
+An entry with no elements is cleared at dispatch. Arithmetic entries count as
+cleared.
+
+A report for a free entry, or one that reaches outside ``[vstart, evl)``, is a
+protocol error. It is dropped, sets a sticky error bit and fires an assertion.
+
+Write grant
+-----------
+
+Each FU presents a write request (VCU tag, element group, field) when it has a
+group ready to write to the register file. ``o_wr_grant`` answers in the same
+cycle and is a function of the request and of registered state only. A granted
+group must be written and then reported complete. An FU may hold a request
+across cycles or withdraw it. A group is never requested again after its grant.
+
+An entry is write-enabled when it is resolved and every older memory entry is
+cleared. A request is granted when its entry is valid, the named group belongs
+to the entry, and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - FU
+     - Granted when
+   * - Store
+     - Always. Handing data to the store buffer changes no architectural state,
+       because only the store release lets data reach memory.
+   * - Multiply-add, integer, permute
+     - The entry is write-enabled.
+   * - Load
+     - The entry is write-enabled, and ``min((g+1)*E, evl) <= F`` for element
+       group ``g``, where F is the frontier below. For a segment load the rule
+       applies to element group ``g`` of every field.
+
+The frontier F of a memory entry is the lowest element at or above vstart that
+has not cleared, capped at evl. A cleared load therefore has all its groups,
+including a short last group.
+
+``o_wr_elem_limit`` gives, for a granted request, the element index from which
+the group must not be written. It is evl while no trap or trim is decided for
+the entry.
+
+Latency: when a translation report in cycle t clears the last older memory
+entry of a resolved entry, a request for that entry is granted in cycle t + 2
+at the latest. When a report in cycle t moves F far enough for a load group, a
+request for that group is granted in cycle t + 3 at the latest.
+
+A request for a free entry or for a group that does not belong to its entry is
+a protocol error: it is not granted, sets a sticky error bit and fires an
+assertion.
+
+Completion reports
+------------------
+
+After writing a granted group, or after handing a store group to the store
+buffer, the FU sends a completion report with the group's fflags and vxsat.
+Reports from the five FUs arrive in any order. A completed group is visible to
+chained consumers on ``o_chain_groups`` from the cycle after the report.
+
+A report for a free entry, for a group outside the entry or for a group that
+has already completed is a protocol error. It is dropped, sets a sticky error
+bit and fires an assertion.
+
+Answers
+-------
+
+The block answers every instruction exactly once, in program order, on the
+answer port. ``o_ans_stag`` with ``o_ans_valid`` is the cannot-trap horizon:
+every instruction dispatched up to and including that tag cannot trap, and any
+number of instructions may be answered in one cycle. The horizon pulses only
+when it moves, and only to the tag of a valid entry.
+
+An entry can be answered cannot-trap when every older entry has been answered
+and it is either arithmetic or a cleared memory entry.
+
+Latency: an arithmetic entry whose older entries are all answered is answered
+on the port 1 to 2 cycles after its dispatch.
+
+Store release
+-------------
+
+The block releases a store's elements to memory in age order, one release
+update a cycle, as an element limit that only grows. ``o_rel`` names the store
+and the limit: elements below it may be written to memory. A store is released
+only when it is resolved and every older memory entry is cleared. The limit is
+the store's frontier F. The first release update of a store has a limit above
+its vstart. A store with no elements needs no release.
+
+Retirement
+----------
+
+The head entry retires when it is resolved, answered, every group below its
+stop point has completed and, for a store, its release limit has reached its
+stop point. For an entry that completes the stop point is evl. At most one
+entry retires a cycle. ``o_ret_valid`` pulses with the record at most 2 cycles
+after the completion report of the head's last group, and at most 1 cycle after
+the last of the other conditions was met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``retire_t``
+     - Complete
+   * - ``stag``
+     - Scalar tag of the entry
+   * - ``tag``
+     - VCU tag of the entry
+   * - ``outcome``
+     - ``RET_COMPLETE``
+   * - ``vstart``
+     - 0
+   * - ``vl``
+     - The dispatched vl
+   * - ``fflags``
+     - OR of the fflags of every completed group
+   * - ``vxsat``
+     - OR of the vxsat of every completed group
+
+The scalar core applies the record to its CSRs (vstart, vl, fflags, vxsat and,
+through them, vcsr and fcsr). A retired entry is free in the next cycle and its
+VCU tag can be given to a dispatch in the same cycle as the retirement.
+
+Settled query
+-------------
+
+A scalar access to fflags, vxsat, vcsr or fcsr presents its scalar tag on
+``i_flagq_stag`` with ``i_flagq_valid`` and holds it until it sees
+``o_flagq_settled``. ``o_flagq_settled`` is high in the cycle after a query
+when no valid entry older than the query's tag has ``flag_fp`` or ``flag_sat``
+set. Younger entries never hold it, because they cannot resolve before the
+access itself executes.
+
+Error status
+------------
+
+``o_err_status`` holds a sticky bit for each kind of protocol error. The bits
+stay high until reset. None of these errors changes any other entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``ERR_REPORT_FREE``
+     - Completion report or write request for a free entry outside a drain
+       window
+   * - 1
+     - ``ERR_DUP_COMPLETE``
+     - Completion report for a group that has already completed
+   * - 2
+     - ``ERR_XLATE_RANGE``
+     - Translation report outside ``[vstart, evl)`` of its entry
+   * - 3
+     - ``ERR_FLUSH_RESOLVED``
+     - Flush that names a resolved entry
+   * - 4
+     - ``ERR_REDUCE_VSTART``
+     - Reduction (``no_stop`` with ``GRP_SINGLE``) dispatched with vstart
+       not 0
+   * - 5
+     - ``ERR_CE_HANDSHAKE``
+     - Clock-enable acknowledge that breaks the four-phase handshake
+   * - 6
+     - ``ERR_GROUP_RANGE``
+     - Write request or completion report for a group outside its entry
+   * - 7
+     - ``ERR_XLATE_FREE``
+     - Translation report for a free entry or for an arithmetic entry
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - Dispatch and retirement of the head into the same slot (full table)
+     - Both take place. The retiring entry's record is sent and the new
+       instruction owns the slot from the next cycle.
+   * - Two translation reports for one entry in one cycle
+     - Both apply. Overlap between them is not an error in that cycle.
+   * - Translation report and dispatch of the same tag in one cycle
+     - The report belongs to an entry from before and is dropped as a report
+       for a free entry.
+   * - Completion report and retirement of its entry in one cycle
+     - Cannot occur: an entry retires only after its last report is
+       registered.
+   * - Completion reports from several FUs for one entry in one cycle
+     - All apply.
+   * - Write request and the report that lets it be granted
+     - The grant follows within the latency above, never in the cycle of the
+       report.
+   * - Dispatch of a chained consumer and retirement of its producer
+     - The consumer is not live.
+   * - Resolution horizon and dispatch in one cycle
+     - The dispatched entry is resolved if the new horizon covers it.
+   * - Settled query and dispatch in one cycle
+     - The dispatched entry is not counted by that query.
+
+Kills, traps, trims and interrupts
+----------------------------------
+
+The trap and trim answers, the kill broadcast with its drain window, scalar
+flushes, interrupts and the clock-enable handshake are specified with their
+logic. Until then the block never answers a trap or trim, never kills, never
+accepts an interrupt, and holds every clock-enable request high from the first
+cycle after reset.
+
+Unit boundaries
+---------------
+
+The top level ``avc_vcu`` joins the units below. Every unit takes ``i_clk``,
+``i_rst_n`` and ``i_test_en``, and is parameterized by ``NUM_ENTRIES``,
+``VLEN``, ``MAX_GROUPS`` and ``MAX_ELEMS`` (defaults from ``avc_pkg``). Per-entry
+vectors are indexed by VCU tag. An entry's age is its distance from the head
+pointer, ``(tag - head) mod NUM_ENTRIES``. Signals marked "comb" are
+combinational in the cycle named; every other output is a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``alloc``, ``alloc_tag``, ``alloc_entry``
+     - intake, op table
+     - every unit
+     - Comb: an instruction is accepted into entry ``alloc_tag`` with the
+       decoded ``entry_t``; each unit writes its own per-entry state for it
+   * - ``valid[N]``
+     - op table
+     - every unit
+     - Entry holds an instruction
+   * - ``entry[N]``
+     - op table
+     - every unit
+     - Decoded fields (``entry_t``) of every entry
+   * - ``head``, ``tail``
+     - op table
+     - every unit
+     - Oldest entry and the next entry to allocate
+   * - ``resolved[N]``
+     - op table
+     - write grant, retire
+     - Entry is resolved
+   * - ``kill_mask[N]``
+     - squash
+     - every unit
+     - Comb: entries removed at the end of this cycle (all zero until the
+       squash unit is built)
+   * - ``retire``
+     - retire
+     - every unit
+     - Comb: the head retires at the end of this cycle
+   * - ``done_groups[N][MAX_GROUPS]``
+     - completion
+     - retire, flag merge
+     - Groups completed, with groups outside the entry set
+   * - ``finished[N]``
+     - completion
+     - retire
+     - Comb: every group of the entry has completed, counting the reports
+       registered in the previous cycle
+   * - ``cleared[N]``
+     - translation tracker
+     - write grant, fault horizon
+     - Memory entry has cleared every element, or entry is arithmetic
+   * - ``frontier[N]``
+     - translation tracker
+     - write grant
+     - Frontier F of the entry
+   * - ``answered[N]``
+     - fault horizon
+     - retire
+     - Entry has been answered
+   * - ``release_done[N]``
+     - write grant
+     - retire
+     - Store's release limit has reached its stop point; high for every
+       other entry
+   * - ``retire_fflags``, ``retire_vxsat``
+     - flag merge
+     - retire
+     - Comb: accrued flags of the head over its groups below the stop point
+   * - ``error`` pulses
+     - each unit
+     - top
+     - One pulse per ``err_bit_e`` kind, gathered into the sticky status
