@@ -1,0 +1,232 @@
+// Dispatch intake
+
+module avc_intake
+  import avc_pkg::*;
+// The size parameters shadow the package sizes that give their defaults.
+/* verilator lint_off VARHIDDEN */
+#(
+    parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
+    parameter int VLEN = avc_pkg::VLEN,
+    parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS,
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS
+)
+/* verilator lint_on VARHIDDEN */
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // Every unit takes the scan enable, and this one has no clock gate.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_test_en,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic      i_disp_valid,
+    input  dispatch_t i_disp,
+    output logic      o_disp_ready,
+    output vcu_tag_t  o_disp_tag,
+
+    input logic     i_full,
+    input vcu_tag_t i_tail,
+    input logic     i_retire,
+    input logic     i_drain,
+
+    output logic     o_alloc,
+    output vcu_tag_t o_alloc_tag,
+    output entry_t   o_alloc_entry,
+
+    output logic [ERR_W-1:0] o_error
+);
+
+  localparam int ENTRY_BITS = $clog2(NUM_ENTRIES);
+  localparam int GROUP_LOG2_E8 = $clog2(VLEN) - 3;
+  localparam int LANE_SIZE = VLEN / NUM_LANES;
+  localparam int FLAT_W = 2 * FIELD_W;
+
+  if (NUM_ENTRIES != 2 ** ENTRY_BITS || NUM_ENTRIES > 2 ** TAG_W) begin : g_bad_entries
+    $error("NUM_ENTRIES must be a power of two that fits vcu_tag_t");
+  end
+  if (MAX_GROUPS > avc_pkg::MAX_GROUPS || MAX_ELEMS > avc_pkg::MAX_ELEMS) begin : g_bad_size
+    $error("MAX_GROUPS and MAX_ELEMS cannot exceed the package sizes");
+  end
+
+  // Convert EEW to a group shift
+  // An EEW wider than VLEN / 8 (only in the VLEN = 32 proof build) counts one element a group.
+  function automatic logic [VL_W-1:0] group_shift(eew_e eew);
+    int amount;
+    amount = GROUP_LOG2_E8 - int'(eew);
+    if (amount < 0) amount = 0;
+    return VL_W'(amount);
+  endfunction
+
+  // Find the length at which a lane wakes
+  function automatic logic [VL_W-1:0] lane_threshold(int lane, eew_e eew);
+    return VL_W'((lane * LANE_SIZE) >> (3 + int'(eew)));
+  endfunction
+
+  // Accept dispatch
+  assign o_disp_ready = i_rst_n && !i_drain && (!i_full || i_retire);
+  assign o_disp_tag = i_tail;
+  assign o_alloc = i_disp_valid && o_disp_ready;
+  assign o_alloc_tag = i_tail;
+
+  logic is_memory;
+  logic [FIELD_W-1:0] nf_m1;
+  logic is_segment;
+
+  assign is_memory = (i_disp.op_class == FU_LOAD) || (i_disp.op_class == FU_STORE);
+  assign nf_m1 = is_memory ? i_disp.nf_m1 : '0;
+  assign is_segment = nf_m1 != '0;
+
+  // Find the element group range
+  logic [VL_W-1:0] shift;
+  logic [VL_W-1:0] vstart_wide;
+  logic [VL_W-1:0] evl_last;
+  logic has_elems;
+  logic has_groups;
+  logic [VL_W-1:0] first_group;
+  logic [VL_W-1:0] last_group;
+
+  assign shift = group_shift(i_disp.eew);
+  assign vstart_wide = VL_W'(i_disp.vstart);
+  assign evl_last = i_disp.evl - VL_W'(1);
+  assign has_elems = vstart_wide < i_disp.evl;
+
+  always_comb begin
+    has_groups  = has_elems;
+    first_group = '0;
+    last_group  = '0;
+    if (i_disp.group_mode == GRP_RANGE) begin
+      first_group = vstart_wide >> shift;
+      last_group  = evl_last >> shift;
+    end
+    if (i_disp.group_mode == GRP_SCALAR) begin
+      has_groups = 1'b1;
+    end
+  end
+
+  // Number segment groups as g * nf + field
+  logic [FIELD_W-1:0] first_short;
+  logic [FIELD_W-1:0] last_short;
+  logic [FLAT_W-1:0] first_flat;
+  logic [FLAT_W-1:0] last_flat;
+  logic [VL_W-1:0] flat_low;
+  logic [VL_W-1:0] flat_high;
+
+  assign first_short = first_group[FIELD_W-1:0];
+  assign last_short = last_group[FIELD_W-1:0];
+  assign first_flat = FLAT_W'(first_short * nf_m1) + FLAT_W'(first_short);
+  assign last_flat = FLAT_W'(last_short * nf_m1) + FLAT_W'(last_short) + FLAT_W'(nf_m1);
+  assign flat_low = is_segment ? VL_W'(first_flat) : first_group;
+  assign flat_high = is_segment ? VL_W'(last_flat) : last_group;
+
+  // Build the group masks
+  logic [MAX_GROUPS-1:0] group_mask;
+  logic [MAX_GROUPS-1:0] elem_group_mask;
+
+  always_comb begin
+    for (int group = 0; group < MAX_GROUPS; group++) begin
+      elem_group_mask[group] = has_groups && (VL_W'(group) >= first_group)
+          && (VL_W'(group) <= last_group);
+      group_mask[group] = has_groups && (VL_W'(group) >= flat_low) && (VL_W'(group) <= flat_high);
+    end
+  end
+
+  // Build the lane mask from the widest EEW
+  eew_e widest;
+  logic [NUM_LANES-1:0] lane_mask;
+
+  always_comb begin
+    widest = i_disp.eew;
+    if (i_disp.src_eew > widest) widest = i_disp.src_eew;
+    if (i_disp.idx_eew > widest) widest = i_disp.idx_eew;
+  end
+
+  // Keep lane 0 for scalar results, which read element 0 whatever evl is
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_mask[lane] = (i_disp.op_class == FU_PERM) || (i_disp.evl > lane_threshold(lane, widest));
+    end
+    if (i_disp.group_mode == GRP_SCALAR) lane_mask[0] = 1'b1;
+  end
+
+  // Assemble the entry
+  always_comb begin
+    o_alloc_entry = '0;
+    o_alloc_entry.stag = i_disp.stag;
+    o_alloc_entry.op_class = i_disp.op_class;
+    o_alloc_entry.mem_mode = i_disp.mem_mode;
+    o_alloc_entry.nf_m1 = nf_m1;
+    o_alloc_entry.eew = i_disp.eew;
+    o_alloc_entry.vl = i_disp.vl;
+    o_alloc_entry.evl = i_disp.evl;
+    o_alloc_entry.vstart = i_disp.vstart;
+    o_alloc_entry.group_mask[MAX_GROUPS-1:0] = group_mask;
+    o_alloc_entry.elem_group_mask[MAX_GROUPS-1:0] = elem_group_mask;
+    o_alloc_entry.lane_mask = lane_mask;
+    o_alloc_entry.no_stop = i_disp.no_stop;
+    o_alloc_entry.flag_fp = i_disp.flag_fp;
+    o_alloc_entry.flag_sat = i_disp.flag_sat;
+    o_alloc_entry.chain_valid = i_disp.chain_valid;
+    o_alloc_entry.chain_tag = i_disp.chain_tag;
+  end
+
+  // Flag a reduction with nonzero vstart
+  logic reduce_vstart;
+  logic reduce_vstart_r;
+
+  assign reduce_vstart = o_alloc && i_disp.no_stop && (i_disp.group_mode == GRP_SINGLE)
+      && (i_disp.vstart != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reduce_vstart_r <= 1'b0;
+    end else begin
+      reduce_vstart_r <= reduce_vstart;
+    end
+  end
+
+  always_comb begin
+    o_error = '0;
+    o_error[ERR_REDUCE_VSTART] = reduce_vstart_r;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_disp_ready);
+
+  a_alloc_handshake :
+  assert property (@(posedge i_clk) o_alloc == (i_disp_valid && o_disp_ready));
+
+  a_tail_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> 32'(i_tail) < NUM_ENTRIES);
+
+  a_group_mode_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> i_disp.group_mode != 2'd3);
+
+  a_lengths_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc |-> 32'(i_disp.evl) <= MAX_ELEMS && 32'(i_disp.vl) <= MAX_ELEMS);
+
+  a_fields_only_on_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc && !is_memory |-> i_disp.nf_m1 == '0);
+
+  a_groups_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc && has_groups |-> 32'(flat_high) < MAX_GROUPS);
+
+  a_segment_groups_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc && has_groups && is_segment |-> 32'(last_group) < 2 ** FIELD_W);
+
+  a_chain_tag_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc && i_disp.chain_valid |-> 32'(i_disp.chain_tag) < NUM_ENTRIES);
+
+  a_reduce_vstart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !reduce_vstart);
+
+`endif
+
+endmodule
