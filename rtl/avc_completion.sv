@@ -1,0 +1,274 @@
+// Completion tracker
+
+module avc_completion
+  import avc_pkg::*;
+// The size parameters shadow the package sizes that give their defaults.
+/* verilator lint_off VARHIDDEN */
+#(
+    parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
+    parameter int VLEN = avc_pkg::VLEN,
+    parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS,
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS
+)
+/* verilator lint_on VARHIDDEN */
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    input logic     i_alloc,
+    input vcu_tag_t i_alloc_tag,
+    // Only the group mask and chaining fields of the decoded entry are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input entry_t   i_alloc_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic     [NUM_ENTRIES-1:0] i_valid,
+    input entry_t                     i_entry    [NUM_ENTRIES],
+    input vcu_tag_t                   i_head,
+    input logic                       i_retire,
+    input logic     [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                       i_drain,
+
+    input logic      [NUM_FUS-1:0] i_cpl_valid,
+    input complete_t               i_cpl      [NUM_FUS],
+
+    output logic [ MAX_GROUPS-1:0] o_done_groups [NUM_ENTRIES],
+    output logic [NUM_ENTRIES-1:0] o_finished,
+    output logic [NUM_ENTRIES-1:0] o_chain_live,
+    output logic [ MAX_GROUPS-1:0] o_chain_groups[NUM_ENTRIES],
+
+    output logic [ERR_W-1:0] o_error
+);
+
+  localparam int ENTRY_BITS = $clog2(NUM_ENTRIES);
+  localparam int FLAT_W = 2 * FIELD_W;
+
+  typedef logic [ENTRY_BITS-1:0] index_t;
+  typedef logic [MAX_GROUPS-1:0] groups_t;
+
+  if (NUM_ENTRIES != 2 ** ENTRY_BITS || NUM_ENTRIES > 2 ** TAG_W) begin : g_bad_entries
+    $error("NUM_ENTRIES must be a power of two that fits vcu_tag_t");
+  end
+  if (VLEN < 32 || MAX_GROUPS > avc_pkg::MAX_GROUPS || MAX_ELEMS > avc_pkg::MAX_ELEMS)
+  begin : g_bad_size
+    $error("VLEN, MAX_GROUPS or MAX_ELEMS out of range");
+  end
+
+  groups_t done_r[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] live_r;
+  logic [NUM_ENTRIES-1:0] live_nxt;
+
+  index_t alloc_index;
+  index_t head_index;
+
+  assign alloc_index = i_alloc_tag[ENTRY_BITS-1:0];
+  assign head_index  = i_head[ENTRY_BITS-1:0];
+
+  // Check each report against its entry
+  index_t report_index[NUM_FUS];
+  logic [FLAT_W-1:0] report_flat[NUM_FUS];
+  groups_t report_bit[NUM_FUS];
+  logic [NUM_FUS-1:0] report_free;
+  logic [NUM_FUS-1:0] report_range;
+  logic [NUM_FUS-1:0] report_dup;
+  logic [NUM_FUS-1:0] report_accept;
+
+  always_comb begin
+    for (int port = 0; port < NUM_FUS; port++) begin
+      logic [FIELD_W-1:0] target_nf_m1;
+      groups_t target_mask;
+      logic in_range;
+      logic same_earlier;
+
+      report_index[port] = i_cpl[port].tag[ENTRY_BITS-1:0];
+      target_nf_m1 = i_entry[report_index[port]].nf_m1;
+      target_mask = i_entry[report_index[port]].group_mask[MAX_GROUPS-1:0];
+
+      report_flat[port] = FLAT_W'(i_cpl[port].group * target_nf_m1) + FLAT_W'(i_cpl[port].group)
+          + FLAT_W'(i_cpl[port].field);
+      report_bit[port] = '0;
+      for (int group = 0; group < MAX_GROUPS; group++) begin
+        report_bit[port][group] = report_flat[port] == FLAT_W'(group);
+      end
+
+      in_range = (i_cpl[port].field <= target_nf_m1) && ((report_bit[port] & target_mask) != '0);
+
+      // Count a repeat of an earlier port in the same cycle as a duplicate
+      same_earlier = 1'b0;
+      for (int earlier = 0; earlier < port; earlier++) begin
+        if (i_cpl_valid[earlier] && (i_cpl[earlier].tag == i_cpl[port].tag)
+            && (i_cpl[earlier].group == i_cpl[port].group)
+            && (i_cpl[earlier].field == i_cpl[port].field)) begin
+          same_earlier = 1'b1;
+        end
+      end
+
+      report_free[port] = i_cpl_valid[port] && !i_valid[report_index[port]];
+      report_range[port] = i_cpl_valid[port] && i_valid[report_index[port]] && !in_range;
+      report_dup[port] = i_cpl_valid[port] && i_valid[report_index[port]] && in_range
+          && (((report_bit[port] & done_r[report_index[port]]) != '0) || same_earlier);
+      report_accept[port] = i_rst_n && i_cpl_valid[port] && i_valid[report_index[port]] && in_range
+          && !report_dup[port];
+    end
+  end
+
+  // Gather accepted reports per entry
+  logic [NUM_ENTRIES-1:0] alloc_onehot;
+  logic [NUM_ENTRIES-1:0] report_hit;
+  groups_t report_set[NUM_ENTRIES];
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      alloc_onehot[entry] = i_alloc && (alloc_index == index_t'(entry));
+      report_hit[entry]   = 1'b0;
+      report_set[entry]   = '0;
+      for (int port = 0; port < NUM_FUS; port++) begin
+        if (report_accept[port] && (report_index[port] == index_t'(entry))) begin
+          report_hit[entry] = 1'b1;
+          report_set[entry] = report_set[entry] | report_bit[port];
+        end
+      end
+    end
+  end
+
+  // Store the completed-group bitmaps
+  // Dispatch loads the inverted group mask, so groups outside the entry read as done.
+  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_done
+    logic done_clk;
+    groups_t stored_r;
+
+    avc_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_enable (alloc_onehot[entry] || report_hit[entry]),
+        .i_test_en(i_test_en),
+        .o_gclk   (done_clk)
+    );
+
+    always_ff @(posedge done_clk) begin
+      if (alloc_onehot[entry]) begin
+        stored_r <= ~i_alloc_entry.group_mask[MAX_GROUPS-1:0];
+      end else begin
+        stored_r <= stored_r | report_set[entry];
+      end
+    end
+
+    assign done_r[entry] = stored_r;
+  end
+
+  // Track chaining producers
+  index_t alloc_producer;
+  logic alloc_live;
+  logic [NUM_ENTRIES-1:0] producer_leaves;
+
+  assign alloc_producer = i_alloc_entry.chain_tag[ENTRY_BITS-1:0];
+  assign alloc_live = i_alloc_entry.chain_valid && i_valid[alloc_producer]
+      && !(i_retire && (head_index == alloc_producer)) && !i_kill_mask[alloc_producer];
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      index_t producer;
+      producer = i_entry[entry].chain_tag[ENTRY_BITS-1:0];
+      producer_leaves[entry] = (i_retire && (head_index == producer)) || i_kill_mask[producer];
+      if (alloc_onehot[entry]) begin
+        live_nxt[entry] = alloc_live;
+      end else begin
+        live_nxt[entry] = live_r[entry] && i_valid[entry] && !producer_leaves[entry];
+      end
+    end
+    live_nxt = live_nxt & ~i_kill_mask;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      live_r <= live_nxt;
+    end
+  end
+
+  // Register error pulses
+  // Reports for free entries are expected inside a drain window and are dropped without an error.
+  logic report_free_r;
+  logic report_range_r;
+  logic report_dup_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_free_r  <= 1'b0;
+      report_range_r <= 1'b0;
+      report_dup_r   <= 1'b0;
+    end else begin
+      report_free_r  <= (report_free != '0) && !i_drain;
+      report_range_r <= report_range != '0;
+      report_dup_r   <= report_dup != '0;
+    end
+  end
+
+  always_comb begin
+    o_error = '0;
+    o_error[ERR_REPORT_FREE] = report_free_r;
+    o_error[ERR_GROUP_RANGE] = report_range_r;
+    o_error[ERR_DUP_COMPLETE] = report_dup_r;
+  end
+
+  // Drive outputs
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      o_done_groups[entry] = done_r[entry];
+      o_finished[entry] = i_valid[entry] && (&done_r[entry]);
+      o_chain_live[entry] = i_valid[entry] && live_r[entry];
+      if (!i_valid[entry]) begin
+        o_chain_groups[entry] = '0;
+      end else if (live_r[entry]) begin
+        o_chain_groups[entry] = done_r[i_entry[entry].chain_tag[ENTRY_BITS-1:0]];
+      end else begin
+        o_chain_groups[entry] = '1;
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+
+  a_report_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_free == '0 || i_drain);
+
+  a_group_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_range == '0);
+
+  a_dup_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_dup == '0);
+
+  for (genvar port = 0; port < NUM_FUS; port++) begin : g_port_checks
+    a_report_tag_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cpl_valid[port] |-> 32'(i_cpl[port].tag) < NUM_ENTRIES);
+  end
+
+  a_report_not_retiring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> !report_hit[head_index]);
+
+  logic [NUM_ENTRIES-1:0] live_orphan;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      live_orphan[entry] = o_chain_live[entry]
+          && !i_valid[i_entry[entry].chain_tag[ENTRY_BITS-1:0]];
+    end
+  end
+
+  a_live_needs_producer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_orphan == '0);
+
+  a_tags_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(i_head) < NUM_ENTRIES && (!i_alloc || 32'(i_alloc_tag) < NUM_ENTRIES));
+
+  a_alloc_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc |-> !i_valid[alloc_index] || (i_retire && head_index == alloc_index));
+
+`endif
+
+endmodule
