@@ -1,0 +1,339 @@
+// Write grant and store release
+
+module avc_write_grant
+  import avc_pkg::NUM_FUS;
+  import avc_pkg::VL_W;
+  import avc_pkg::FIELD_W;
+  import avc_pkg::GROUP_W;
+  import avc_pkg::FU_LOAD;
+  import avc_pkg::FU_STORE;
+  import avc_pkg::vcu_tag_t;
+  import avc_pkg::entry_t;
+  import avc_pkg::write_req_t;
+  import avc_pkg::release_t;
+#(
+    parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
+    parameter int VLEN = avc_pkg::VLEN,
+    parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS,
+    // verilator lint_off UNUSEDPARAM
+    // The element count is not used here, and stays for the common unit parameter set.
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // No clock gate is placed here.
+    input logic i_test_en,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Allocation
+    input logic     i_alloc,
+    input vcu_tag_t i_alloc_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the op class, vstart and evl are read.
+    input entry_t   i_alloc_entry,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Table state
+    input logic [NUM_ENTRIES-1:0] i_valid,
+    input logic [NUM_ENTRIES-1:0] i_resolved,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the op class, segment fields, EEW, evl and element groups are read.
+    input entry_t i_entry[NUM_ENTRIES],
+    // verilator lint_on UNUSEDSIGNAL
+    input vcu_tag_t i_head,
+    input logic [NUM_ENTRIES-1:0] i_kill_mask,
+    // verilator lint_off UNUSEDSIGNAL
+    // Retirement is only checked by an assertion here.
+    input logic i_retire,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic i_drain,
+
+    // Translation state
+    input logic [NUM_ENTRIES-1:0] i_cleared,
+    input logic [VL_W-1:0] i_frontier[NUM_ENTRIES],
+
+    // Write requests
+    input logic [NUM_FUS-1:0] i_wr_req_valid,
+    input write_req_t i_wr_req[NUM_FUS],
+    output logic [NUM_FUS-1:0] o_wr_grant,
+    output logic [VL_W-1:0] o_wr_elem_limit[NUM_FUS],
+
+    // Store release
+    output logic o_rel_valid,
+    output release_t o_rel,
+    output logic [NUM_ENTRIES-1:0] o_release_done,
+
+    // Protocol errors
+    output logic o_err_free,
+    output logic o_err_range
+);
+
+  localparam int GROUP_INDEX_W = $clog2(MAX_GROUPS);
+  localparam int FIELDS = 2 ** FIELD_W;
+  localparam int GROUP_BYTES_LOG2 = $clog2(VLEN / 8);
+
+  // Find the entries with no blocking entry between the head and themselves
+  // Linear prefix ORs over the entries at or above the head and over all
+  // entries replace the rotate by head, so the depth stays at log2(N) levels.
+  function automatic logic [NUM_ENTRIES-1:0] none_older(logic [NUM_ENTRIES-1:0] block,
+                                                        vcu_tag_t head);
+    logic [NUM_ENTRIES-1:0] from_head;
+    logic [NUM_ENTRIES-1:0] upper;
+    logic [NUM_ENTRIES-1:0] upper_prefix;
+    logic [NUM_ENTRIES-1:0] all_prefix;
+    logic [NUM_ENTRIES-1:0] none;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      from_head[e] = vcu_tag_t'(e) >= head;
+    end
+    upper = block & from_head;
+    upper_prefix = upper;
+    all_prefix = block;
+    for (int span = 1; span < NUM_ENTRIES; span = span * 2) begin
+      upper_prefix = upper_prefix | (upper_prefix << span);
+      all_prefix   = all_prefix | (all_prefix << span);
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic upper_before;
+      logic all_before;
+      upper_before = (e == 0) ? 1'b0 : upper_prefix[(e+NUM_ENTRIES-1)%NUM_ENTRIES];
+      all_before = (e == 0) ? 1'b0 : all_prefix[(e+NUM_ENTRIES-1)%NUM_ENTRIES];
+      none[e] = from_head[e] ? !upper_before : !(upper_prefix[NUM_ENTRIES-1] || all_before);
+    end
+    return none;
+  endfunction
+
+  // Per-entry state
+  logic [NUM_ENTRIES-1:0] mem;
+  logic [NUM_ENTRIES-1:0] store;
+  logic [NUM_ENTRIES-1:0] mem_blocking;
+  logic [NUM_ENTRIES-1:0] older_cleared;
+  logic [NUM_ENTRIES-1:0] write_enable;
+  logic [MAX_GROUPS-1:0] load_ready[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] store_ok[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] arith_ok[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] load_ok[NUM_ENTRIES];
+  logic [FIELDS-1:0] field_ok[NUM_ENTRIES];
+
+  // Request checks
+  logic [NUM_FUS-1:0] req_free;
+  logic [NUM_FUS-1:0] req_outside;
+  logic err_free_r;
+  logic err_range_r;
+
+  // Store release
+  logic [NUM_ENTRIES-1:0] release_blocking;
+  logic [NUM_ENTRIES-1:0] release_older_done;
+  logic [NUM_ENTRIES-1:0] release_pick;
+  logic [VL_W-1:0] release_limit_r[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] release_done_r;
+  release_t release_nxt;
+  logic rel_valid_r;
+  release_t rel_r;
+
+  // Decode the entries
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      int shift;
+      logic [VL_W-1:0] full_groups;
+
+      mem[e] = (i_entry[e].op_class == FU_LOAD) || (i_entry[e].op_class == FU_STORE);
+      store[e] = i_entry[e].op_class == FU_STORE;
+      mem_blocking[e] = i_valid[e] && mem[e] && !i_cleared[e];
+
+      // A load group is ready when min((g + 1) * E, evl) <= F, that is when g
+      // is below F / E or F has reached evl.
+      shift = GROUP_BYTES_LOG2 - int'(i_entry[e].eew);
+      if (shift < 0) shift = 0;
+      full_groups = i_frontier[e] >> shift;
+      for (int g = 0; g < MAX_GROUPS; g++) begin
+        load_ready[e][g] = (full_groups > VL_W'(g)) || (i_frontier[e] >= i_entry[e].evl);
+      end
+
+      for (int f = 0; f < FIELDS; f++) begin
+        field_ok[e][f] = FIELD_W'(f) <= i_entry[e].nf_m1;
+      end
+    end
+  end
+
+  // Find the write-enabled entries
+  always_comb begin
+    older_cleared = none_older(mem_blocking, i_head);
+    write_enable  = i_valid & i_resolved & older_cleared;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      store_ok[e] = i_valid[e] ? i_entry[e].elem_group_mask[MAX_GROUPS-1:0] : '0;
+      arith_ok[e] = write_enable[e] ? i_entry[e].elem_group_mask[MAX_GROUPS-1:0] : '0;
+      load_ok[e]  = arith_ok[e] & load_ready[e];
+    end
+  end
+
+  // Answer each request
+  always_comb begin
+    for (int f = 0; f < NUM_FUS; f++) begin
+      logic [MAX_GROUPS-1:0] group_ok;
+      logic [MAX_GROUPS-1:0] group_in;
+      logic [FIELDS-1:0] fields;
+      logic entry_valid;
+      logic group_exists;
+      logic [GROUP_INDEX_W-1:0] group;
+
+      group_ok = '0;
+      group_in = '0;
+      fields = '0;
+      entry_valid = 1'b0;
+      o_wr_elem_limit[f] = '0;
+      // Select with a one-hot AND-OR, which keeps the tag to grant path short
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        logic hit;
+        hit = i_wr_req[f].tag == vcu_tag_t'(e);
+        if (f == int'(FU_LOAD)) begin
+          group_ok = group_ok | ({MAX_GROUPS{hit}} & load_ok[e]);
+        end else if (f == int'(FU_STORE)) begin
+          group_ok = group_ok | ({MAX_GROUPS{hit}} & store_ok[e]);
+        end else begin
+          group_ok = group_ok | ({MAX_GROUPS{hit}} & arith_ok[e]);
+        end
+        group_in = group_in | ({MAX_GROUPS{hit}} & i_entry[e].elem_group_mask[MAX_GROUPS-1:0]);
+        fields = fields | ({FIELDS{hit}} & field_ok[e]);
+        entry_valid = entry_valid | (hit & i_valid[e]);
+        o_wr_elem_limit[f] = o_wr_elem_limit[f] | ({VL_W{hit}} & i_entry[e].evl);
+      end
+
+      // Group numbers past MAX_GROUPS exist only in the reduced build
+      group = i_wr_req[f].group[GROUP_INDEX_W-1:0];
+      group_exists = {1'b0, i_wr_req[f].group} < (GROUP_W + 1)'(MAX_GROUPS);
+      o_wr_grant[f] = i_wr_req_valid[f] && group_exists && group_ok[group] &&
+          fields[i_wr_req[f].field];
+      req_free[f] = i_wr_req_valid[f] && !entry_valid;
+      req_outside[f] = i_wr_req_valid[f] && entry_valid &&
+          !(group_exists && group_in[group] && fields[i_wr_req[f].field]);
+    end
+  end
+
+  // Register the error pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_free_r  <= 1'b0;
+      err_range_r <= 1'b0;
+    end else begin
+      err_free_r  <= |req_free && !i_drain;
+      err_range_r <= |req_outside;
+    end
+  end
+
+  assign o_err_free  = err_free_r;
+  assign o_err_range = err_range_r;
+
+  // Pick the store to release
+  // Stores release in age order, so an older store that has not released
+  // every element blocks the younger ones like an uncleared memory entry.
+  // At most one store can then be picked.
+  always_comb begin
+    release_blocking = mem_blocking | (i_valid & store & ~release_done_r);
+    release_older_done = none_older(release_blocking, i_head);
+    release_nxt = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      release_pick[e] = i_valid[e] && store[e] && i_resolved[e] && !release_done_r[e] &&
+          release_older_done[e] && (i_frontier[e] > release_limit_r[e]) && !i_kill_mask[e];
+      if (release_pick[e]) begin
+        release_nxt.tag   = vcu_tag_t'(e);
+        release_nxt.limit = i_frontier[e];
+      end
+    end
+  end
+
+  // Track the release limit of every store
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_release
+    logic alloc_hit;
+    logic [VL_W-1:0] alloc_vstart;
+
+    assign alloc_hit = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
+    assign alloc_vstart = VL_W'(i_alloc_entry.vstart);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        release_done_r[e] <= 1'b1;
+      end else if (alloc_hit) begin
+        release_done_r[e] <= (i_alloc_entry.op_class != FU_STORE) ||
+            (alloc_vstart >= i_alloc_entry.evl);
+      end else if (release_pick[e]) begin
+        release_done_r[e] <= i_frontier[e] >= i_entry[e].evl;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (alloc_hit) begin
+        release_limit_r[e] <= alloc_vstart;
+      end else if (release_pick[e]) begin
+        release_limit_r[e] <= i_frontier[e];
+      end
+    end
+  end
+
+  assign o_release_done = release_done_r;
+
+  // Register the release update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+    end else begin
+      rel_valid_r <= |release_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|release_pick) rel_r <= release_nxt;
+  end
+
+  assign o_rel_valid = rel_valid_r;
+  assign o_rel = rel_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NUM_ENTRIES-1:0] head_hit;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      head_hit[e] = i_head == vcu_tag_t'(e);
+    end
+  end
+
+  a_one_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_pick));
+
+  a_release_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_rel_valid, o_wr_grant, o_err_free, o_err_range}
+  ) && (!o_rel_valid || !$isunknown(
+      o_rel
+  )));
+
+  a_store_retires_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> |(head_hit & release_done_r));
+
+  for (genvar f = 0; f < NUM_FUS; f++) begin : gen_request_assert
+    a_grant_valid_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |-> !req_free[f] &&
+        !req_outside[f]);
+
+    if (f != int'(FU_STORE)) begin : gen_held
+      a_grant_write_enabled :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |->
+          |(write_enable & (NUM_ENTRIES'(1) << i_wr_req[f].tag)));
+    end
+  end
+
+  // Protocol errors from the functional units
+  // A testbench that drives protocol errors on purpose defines
+  // AVC_NO_PROTOCOL_ASSERT and checks the error pulses instead.
+`ifndef AVC_NO_PROTOCOL_ASSERT
+  a_request_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|req_free && !i_drain));
+
+  a_request_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|req_outside));
+`endif
+`endif
+
+endmodule

@@ -1,0 +1,494 @@
+// Translation tracker
+
+module avc_xlate_track
+  import avc_pkg::VL_W;
+  import avc_pkg::VSTART_W;
+  import avc_pkg::ELEM_W;
+  import avc_pkg::FU_LOAD;
+  import avc_pkg::FU_STORE;
+  import avc_pkg::vcu_tag_t;
+  import avc_pkg::entry_t;
+  import avc_pkg::xlate_t;
+#(
+    parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
+    // verilator lint_off UNUSEDPARAM
+    // Group sizes are not used here, and stay for the common unit parameter set.
+    parameter int VLEN = avc_pkg::VLEN,
+    parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS,
+    // verilator lint_on UNUSEDPARAM
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS,
+    parameter int XLATE_PORTS = avc_pkg::XLATE_PORTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    // Allocation
+    input logic     i_alloc,
+    input vcu_tag_t i_alloc_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the op class, vstart and evl are read.
+    input entry_t   i_alloc_entry,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Table state
+    input logic [NUM_ENTRIES-1:0] i_valid,
+    input logic [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                   i_drain,
+
+    // Translation reports
+    input logic [XLATE_PORTS-1:0] i_xlate_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Cause and tval are recorded with the lowest fault, which is not built yet.
+    input xlate_t i_xlate[XLATE_PORTS],
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Entry state
+    output logic [NUM_ENTRIES-1:0] o_cleared,
+    output logic [VL_W-1:0] o_frontier[NUM_ENTRIES],
+
+    // Protocol errors
+    output logic o_err_range,
+    output logic o_err_free
+);
+
+  localparam int ELEMS_W = $clog2(MAX_ELEMS);
+  localparam int CHUNK_W = ELEMS_W / 2;
+  localparam int CHUNK = 2 ** CHUNK_W;
+  localparam int NUM_CHUNKS = MAX_ELEMS / CHUNK;
+  localparam int CHUNK_INDEX_W = ELEMS_W - CHUNK_W;
+
+  typedef logic [MAX_ELEMS-1:0] bitmap_t;
+  typedef logic [ELEMS_W-1:0] elem_t;
+
+  // Decode a value to a thermometer with bit i set for i >= value
+  // It is built by doubling, one gate level per value bit, so no comparator is needed.
+  function automatic bitmap_t thermo_ge(elem_t value);
+    bitmap_t therm;
+    therm = '0;
+    therm[0] = 1'b1;
+    for (int k = 0; k < ELEMS_W; k++) begin
+      for (int i = 0; i < 2 ** k; i++) begin
+        therm[i+2**k] = therm[i] | !value[k];
+        therm[i] = therm[i] & !value[k];
+      end
+    end
+    return therm;
+  endfunction
+
+  // Decode a value to a thermometer with bit i set for i <= value
+  function automatic bitmap_t thermo_le(elem_t value);
+    bitmap_t reversed;
+    bitmap_t therm;
+    reversed = thermo_ge(~value);
+    for (int i = 0; i < MAX_ELEMS; i++) begin
+      therm[i] = reversed[MAX_ELEMS-1-i];
+    end
+    return therm;
+  endfunction
+
+  // Decode an element count to a thermometer with bit i set for i < count
+  function automatic bitmap_t thermo_lt(logic [ELEMS_W:0] count);
+    return count[ELEMS_W] ? '1 : ~thermo_ge(count[ELEMS_W-1:0]);
+  endfunction
+
+  // Find the lowest clear bit of a bitmap that is not all ones
+  // The chunk flags and the index inside every chunk are found in parallel.
+  function automatic elem_t lowest_zero(bitmap_t bits);
+    logic [NUM_CHUNKS-1:0] chunk_full;
+    logic [CHUNK_W-1:0] inner[NUM_CHUNKS];
+    logic [CHUNK_INDEX_W-1:0] chunk_index;
+    logic [CHUNK_W-1:0] inner_index;
+    for (int c = 0; c < NUM_CHUNKS; c++) begin
+      chunk_full[c] = &bits[c*CHUNK+:CHUNK];
+      inner[c] = '0;
+      for (int i = CHUNK - 1; i >= 0; i--) begin
+        if (!bits[c*CHUNK+i]) inner[c] = CHUNK_W'(i);
+      end
+    end
+    chunk_index = '0;
+    for (int c = NUM_CHUNKS - 1; c >= 0; c--) begin
+      if (!chunk_full[c]) chunk_index = CHUNK_INDEX_W'(c);
+    end
+    inner_index = '0;
+    for (int c = 0; c < NUM_CHUNKS; c++) begin
+      if (chunk_index == CHUNK_INDEX_W'(c)) inner_index = inner[c];
+    end
+    return {chunk_index, inner_index};
+  endfunction
+
+  // Dispatch decode
+  logic [NUM_ENTRIES-1:0] alloc_hit;
+  logic alloc_mem;
+  logic alloc_empty;
+  logic [VL_W-1:0] alloc_frontier;
+
+  // Per-entry range, written at dispatch
+  logic [NUM_ENTRIES-1:0] mem_r;
+  logic [VSTART_W-1:0] vstart_r[NUM_ENTRIES];
+  logic [VL_W-1:0] evl_r[NUM_ENTRIES];
+
+  // Report checks
+  logic [NUM_ENTRIES-1:0] xlate_hit[XLATE_PORTS];
+  logic [XLATE_PORTS-1:0] xlate_free;
+  logic [XLATE_PORTS-1:0] xlate_arith;
+  logic [XLATE_PORTS-1:0] xlate_killed;
+  logic [XLATE_PORTS-1:0] xlate_outside;
+  logic [XLATE_PORTS-1:0] xlate_accept;
+  logic [XLATE_PORTS-1:0] xlate_err_free;
+  logic [XLATE_PORTS-1:0] xlate_err_range;
+  logic err_free_r;
+  logic err_range_r;
+
+  // Report register
+  logic [XLATE_PORTS-1:0] rep_valid_r;
+  vcu_tag_t rep_tag_r[XLATE_PORTS];
+  logic [XLATE_PORTS-1:0] rep_fault_r;
+  elem_t rep_lo_r[XLATE_PORTS];
+  elem_t rep_hi_r[XLATE_PORTS];
+
+  // Bitmap update
+  logic init_r;
+  vcu_tag_t init_tag_r;
+  logic [NUM_ENTRIES-1:0] init_hit;
+  elem_t init_vstart;
+  logic [ELEMS_W:0] init_evl;
+  bitmap_t init_bitmap;
+  logic [XLATE_PORTS-1:0] rep_live;
+  logic [NUM_ENTRIES-1:0] rep_hit[XLATE_PORTS];
+  bitmap_t rep_mask[XLATE_PORTS];
+  logic [NUM_ENTRIES-1:0] bitmap_enable;
+  logic [NUM_ENTRIES-1:0] report_enable;
+  bitmap_t bitmap_nxt[NUM_ENTRIES];
+  bitmap_t bitmap_r[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] cleared_nxt;
+  logic [NUM_ENTRIES-1:0] cleared_r;
+
+  // Frontier update
+  logic [XLATE_PORTS-1:0] upd_valid_r;
+  vcu_tag_t upd_tag_r[XLATE_PORTS];
+  logic [NUM_ENTRIES-1:0] upd_hit[XLATE_PORTS];
+  logic [VL_W-1:0] upd_frontier[XLATE_PORTS];
+  logic [NUM_ENTRIES-1:0] frontier_enable;
+  logic [VL_W-1:0] frontier_nxt[NUM_ENTRIES];
+  logic [VL_W-1:0] frontier_r[NUM_ENTRIES];
+
+  // Decode the dispatched entry
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      alloc_hit[e] = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
+    end
+    alloc_mem = (i_alloc_entry.op_class == FU_LOAD) || (i_alloc_entry.op_class == FU_STORE);
+    alloc_empty = VL_W'(i_alloc_entry.vstart) >= i_alloc_entry.evl;
+    alloc_frontier = alloc_empty ? i_alloc_entry.evl : VL_W'(i_alloc_entry.vstart);
+  end
+
+  // Store the element range of every entry
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_range
+    logic gclk;
+    logic mem;
+    logic [VSTART_W-1:0] vstart;
+    logic [VL_W-1:0] evl;
+
+    avc_clock_gate u_range_gate (
+        .i_clk    (i_clk),
+        .i_enable (alloc_hit[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      mem <= alloc_mem;
+      vstart <= i_alloc_entry.vstart;
+      evl <= i_alloc_entry.evl;
+    end
+
+    assign mem_r[e] = mem;
+    assign vstart_r[e] = vstart;
+    assign evl_r[e] = evl;
+  end
+
+  // Check each report against its entry
+  always_comb begin
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      logic entry_valid;
+      logic entry_mem;
+      logic [VSTART_W-1:0] entry_vstart;
+      logic [VL_W-1:0] entry_evl;
+      logic [VL_W-1:0] lo;
+      logic [VL_W-1:0] hi;
+
+      entry_valid = 1'b0;
+      entry_mem = 1'b0;
+      entry_vstart = '0;
+      entry_evl = '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        xlate_hit[p][e] = i_xlate[p].tag == vcu_tag_t'(e);
+        entry_valid = entry_valid | (xlate_hit[p][e] & i_valid[e] & !alloc_hit[e]);
+        entry_mem = entry_mem | (xlate_hit[p][e] & mem_r[e]);
+        entry_vstart = entry_vstart | ({VSTART_W{xlate_hit[p][e]}} & vstart_r[e]);
+        entry_evl = entry_evl | ({VL_W{xlate_hit[p][e]}} & evl_r[e]);
+      end
+      xlate_killed[p] = |(xlate_hit[p] & i_kill_mask);
+
+      lo = VL_W'(i_xlate[p].lo);
+      hi = VL_W'(i_xlate[p].hi);
+      if (i_xlate[p].fault) begin
+        xlate_outside[p] = (lo < VL_W'(entry_vstart)) || (lo >= entry_evl);
+      end else begin
+        xlate_outside[p] = (lo < VL_W'(entry_vstart)) || (hi >= entry_evl) || (lo > hi);
+      end
+
+      xlate_free[p] = !entry_valid;
+      xlate_arith[p] = entry_valid && !entry_mem;
+      xlate_err_free[p] = i_xlate_valid[p] && ((xlate_free[p] && !i_drain) || xlate_arith[p]);
+      xlate_err_range[p] = i_xlate_valid[p] && entry_valid && entry_mem && xlate_outside[p];
+      xlate_accept[p] = i_xlate_valid[p] && entry_valid && entry_mem && !xlate_outside[p] &&
+          !xlate_killed[p];
+    end
+  end
+
+  // Register the error pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_free_r  <= 1'b0;
+      err_range_r <= 1'b0;
+    end else begin
+      err_free_r  <= |xlate_err_free;
+      err_range_r <= |xlate_err_range;
+    end
+  end
+
+  assign o_err_free  = err_free_r;
+  assign o_err_range = err_range_r;
+
+  // Register the accepted reports
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rep_valid_r <= '0;
+    end else begin
+      rep_valid_r <= xlate_accept;
+    end
+  end
+
+  for (genvar p = 0; p < XLATE_PORTS; p++) begin : gen_report
+    always_ff @(posedge i_clk) begin
+      if (xlate_accept[p]) begin
+        rep_tag_r[p] <= i_xlate[p].tag;
+        rep_fault_r[p] <= i_xlate[p].fault;
+        rep_lo_r[p] <= i_xlate[p].lo[ELEMS_W-1:0];
+        rep_hi_r[p] <= i_xlate[p].hi[ELEMS_W-1:0];
+      end
+    end
+  end
+
+  // Register the bitmap initialization of a memory entry with elements
+  // The bitmap is written one cycle after dispatch, in the same stage as
+  // reports, so that the dispatch path carries no 256-bit decode.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r <= 1'b0;
+    end else begin
+      init_r <= i_alloc && alloc_mem && !alloc_empty && !(|(alloc_hit & i_kill_mask));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) init_tag_r <= i_alloc_tag;
+  end
+
+  // Build the initial bitmap
+  // Elements outside [vstart, evl) start cleared, so cleared is a plain AND
+  // over the bitmap and the frontier is its lowest clear bit.
+  always_comb begin
+    init_vstart = '0;
+    init_evl = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      init_hit[e] = init_r && (init_tag_r == vcu_tag_t'(e));
+      init_vstart = init_vstart | ({ELEMS_W{init_tag_r == vcu_tag_t'(e)}} & vstart_r[e][ELEMS_W-1:0]);
+      init_evl = init_evl | ({(ELEMS_W + 1) {init_tag_r == vcu_tag_t'(e)}} & evl_r[e][ELEMS_W:0]);
+    end
+    init_bitmap = ~(thermo_ge(init_vstart) & thermo_lt(init_evl));
+  end
+
+  // Decode the registered reports
+  // An entry retired or killed since the report, or given to a new dispatch
+  // in this cycle, drops it.
+  always_comb begin
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        rep_hit[p][e] = rep_valid_r[p] && !rep_fault_r[p] && (rep_tag_r[p] == vcu_tag_t'(e)) &&
+            i_valid[e] && !alloc_hit[e];
+      end
+      rep_live[p] = |rep_hit[p];
+      rep_mask[p] = thermo_ge(rep_lo_r[p]) & thermo_le(rep_hi_r[p]);
+    end
+  end
+
+  // Merge reports into the bitmaps
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      bitmap_t merged;
+      merged = bitmap_r[e];
+      report_enable[e] = 1'b0;
+      for (int p = 0; p < XLATE_PORTS; p++) begin
+        if (rep_hit[p][e]) merged = merged | rep_mask[p];
+        report_enable[e] = report_enable[e] | rep_hit[p][e];
+      end
+      bitmap_nxt[e] = init_hit[e] ? init_bitmap : merged;
+      bitmap_enable[e] = init_hit[e] | report_enable[e];
+      cleared_nxt[e] = &merged;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_bitmap
+    logic gclk;
+    bitmap_t bits;
+
+    avc_clock_gate u_bitmap_gate (
+        .i_clk    (i_clk),
+        .i_enable (bitmap_enable[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      bits <= bitmap_nxt[e];
+    end
+
+    assign bitmap_r[e] = bits;
+  end
+
+  // Update the cleared bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cleared_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (alloc_hit[e]) begin
+          cleared_r[e] <= !alloc_mem || alloc_empty;
+        end else if (report_enable[e]) begin
+          cleared_r[e] <= cleared_nxt[e];
+        end
+      end
+    end
+  end
+
+  assign o_cleared = cleared_r;
+
+  // Register which entries changed their bitmap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= '0;
+    end else begin
+      upd_valid_r <= rep_live;
+    end
+  end
+
+  for (genvar p = 0; p < XLATE_PORTS; p++) begin : gen_update
+    always_ff @(posedge i_clk) begin
+      if (rep_live[p]) upd_tag_r[p] <= rep_tag_r[p];
+    end
+  end
+
+  // Encode the frontier of each changed entry
+  // One encoder a port is shared by all entries, because at most that many
+  // bitmaps change in a cycle.
+  always_comb begin
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      bitmap_t bits;
+      logic [VL_W-1:0] evl;
+      bits = '0;
+      evl  = '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        upd_hit[p][e] = upd_valid_r[p] && (upd_tag_r[p] == vcu_tag_t'(e)) && i_valid[e] &&
+            !alloc_hit[e];
+        bits = bits | ({MAX_ELEMS{upd_tag_r[p] == vcu_tag_t'(e)}} & bitmap_r[e]);
+        evl = evl | ({VL_W{upd_tag_r[p] == vcu_tag_t'(e)}} & evl_r[e]);
+      end
+      upd_frontier[p] = (&bits) ? evl : VL_W'(lowest_zero(bits));
+    end
+  end
+
+  // Select the new frontier of each entry
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      frontier_enable[e] = alloc_hit[e];
+      frontier_nxt[e] = alloc_frontier;
+      if (!alloc_hit[e]) begin
+        for (int p = XLATE_PORTS - 1; p >= 0; p--) begin
+          if (upd_hit[p][e]) begin
+            frontier_enable[e] = 1'b1;
+            frontier_nxt[e] = upd_frontier[p];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_frontier
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        frontier_r[e] <= '0;
+      end else if (frontier_enable[e]) begin
+        frontier_r[e] <= frontier_nxt[e];
+      end
+    end
+
+    assign o_frontier[e] = frontier_r[e];
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    a_elems_power_of_two :
+    assert (MAX_ELEMS == 2 ** ELEMS_W && MAX_ELEMS >= 2 && MAX_ELEMS <= 2 ** ELEM_W);
+  end
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_cleared, o_err_range, o_err_free}
+  ));
+
+  a_update_stages_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(init_hit & report_enable)));
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_assert
+    a_frontier_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |-> !$isunknown(
+        o_frontier[e]
+    ));
+
+    a_frontier_within_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |->
+        (o_frontier[e] <= evl_r[e]) && (o_frontier[e] >= VL_W'(vstart_r[e]) || o_frontier[e] == evl_r[e]));
+
+    a_frontier_at_evl_is_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && (o_frontier[e] == evl_r[e])
+        |-> o_cleared[e]);
+
+    a_cleared_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && o_cleared[e] && !alloc_hit[e]
+        |=> !i_valid[e] || o_cleared[e]);
+
+    a_frontier_grows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && frontier_enable[e] &&
+        !alloc_hit[e] |-> frontier_nxt[e] >= frontier_r[e]);
+
+    a_arith_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && !mem_r[e] |-> o_cleared[e]);
+  end
+
+  // Protocol errors from the load-store unit
+  // A testbench that drives protocol errors on purpose defines
+  // AVC_NO_PROTOCOL_ASSERT and checks the error pulses instead.
+`ifndef AVC_NO_PROTOCOL_ASSERT
+  a_xlate_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|xlate_err_free));
+
+  a_xlate_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|xlate_err_range));
+`endif
+`endif
+
+endmodule
