@@ -1,0 +1,244 @@
+// Flag merger
+
+module avc_flag_merge
+  import avc_pkg::NUM_FUS;
+  import avc_pkg::GROUP_W;
+  import avc_pkg::FIELD_W;
+  import avc_pkg::FFLAGS_W;
+  import avc_pkg::scalar_tag_t;
+  import avc_pkg::vcu_tag_t;
+  import avc_pkg::entry_t;
+  import avc_pkg::complete_t;
+  import avc_pkg::stag_older;
+#(
+    parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
+    // verilator lint_off UNUSEDPARAM
+    // The element sizes are not used here, and stay for the common unit parameter set.
+    parameter int VLEN = avc_pkg::VLEN,
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS,
+    // verilator lint_on UNUSEDPARAM
+    parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    // Allocation
+    input logic     i_alloc,
+    input vcu_tag_t i_alloc_tag,
+
+    // Table state
+    input logic [NUM_ENTRIES-1:0] i_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the scalar tag, segment fields, group mask and flag kinds are read.
+    input entry_t i_entry[NUM_ENTRIES],
+    // verilator lint_on UNUSEDSIGNAL
+    input vcu_tag_t i_head,
+    input logic [MAX_GROUPS-1:0] i_done_groups[NUM_ENTRIES],
+
+    // Completion reports
+    input logic      [NUM_FUS-1:0] i_cpl_valid,
+    input complete_t               i_cpl      [NUM_FUS],
+
+    // Accrued flags of the head
+    output logic [FFLAGS_W-1:0] o_retire_fflags,
+    output logic                o_retire_vxsat,
+
+    // Settled query
+    input  logic        i_flagq_valid,
+    input  scalar_tag_t i_flagq_stag,
+    output logic        o_flagq_settled
+);
+
+  localparam int FLAT_W = GROUP_W + FIELD_W;
+
+  typedef struct packed {
+    logic [FFLAGS_W-1:0] fflags;
+    logic vxsat;
+  } group_flags_t;
+
+  typedef group_flags_t [MAX_GROUPS-1:0] entry_flags_t;
+
+  logic [NUM_ENTRIES-1:0] alloc_hit;
+  logic [NUM_ENTRIES-1:0] head_hit;
+
+  logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_tag_hit;
+  logic [NUM_FUS-1:0] report_tag_valid;
+  logic [NUM_FUS-1:0][FIELD_W-1:0] report_nf_m1;
+  logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_done;
+  logic [NUM_FUS-1:0][FLAT_W-1:0] report_flat;
+  logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_groups;
+  logic [NUM_FUS-1:0] report_repeat;
+  logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_hit;
+  logic [NUM_ENTRIES-1:0] report_entry_hit;
+
+  logic [NUM_ENTRIES-1:0] bank_enable;
+  entry_flags_t [NUM_ENTRIES-1:0] bank_nxt;
+  entry_flags_t [NUM_ENTRIES-1:0] bank;
+
+  entry_flags_t head_bank;
+  logic [MAX_GROUPS-1:0] head_keep;
+  group_flags_t head_accrued;
+
+  logic [NUM_ENTRIES-1:0] older_producer;
+  logic settled_nxt;
+  logic settled_r;
+
+  // Decode allocation and head
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      alloc_hit[e] = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
+      head_hit[e]  = i_head == vcu_tag_t'(e);
+    end
+  end
+
+  // Locate each report
+  // The flat group is g * nf + field. A report is kept under the same rules
+  // as in the completion tracker: its entry is valid, the field exists, the
+  // group belongs to the entry and has not completed, and no lower port
+  // reports the same group in this cycle.
+  always_comb begin
+    for (int f = 0; f < NUM_FUS; f++) begin
+      report_tag_valid[f] = 1'b0;
+      report_nf_m1[f] = '0;
+      report_done[f] = '1;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        report_tag_hit[f][e] = i_cpl[f].tag == vcu_tag_t'(e);
+        if (report_tag_hit[f][e]) begin
+          report_tag_valid[f] = i_valid[e];
+          report_nf_m1[f] = i_entry[e].nf_m1;
+          report_done[f] = i_done_groups[e];
+        end
+      end
+
+      report_flat[f] = FLAT_W'(i_cpl[f].group) * (FLAT_W'(report_nf_m1[f]) + FLAT_W'(1)) +
+          FLAT_W'(i_cpl[f].field);
+
+      for (int g = 0; g < MAX_GROUPS; g++) begin
+        report_groups[f][g] = (report_flat[f] == FLAT_W'(g)) && !report_done[f][g] &&
+            (i_cpl[f].field <= report_nf_m1[f]);
+      end
+
+      report_repeat[f] = 1'b0;
+      for (int lower = 0; lower < f; lower++) begin
+        if (i_cpl_valid[lower] && (i_cpl[lower].tag == i_cpl[f].tag) &&
+            (i_cpl[lower].group == i_cpl[f].group) && (i_cpl[lower].field == i_cpl[f].field)) begin
+          report_repeat[f] = 1'b1;
+        end
+      end
+    end
+
+    report_entry_hit = '0;
+    for (int f = 0; f < NUM_FUS; f++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        report_hit[f][e] = i_cpl_valid[f] && report_tag_hit[f][e] && report_tag_valid[f] &&
+            (|report_groups[f]) && !report_repeat[f];
+        report_entry_hit[e] = report_entry_hit[e] || report_hit[f][e];
+      end
+    end
+  end
+
+  // Merge reports into the bank
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      bank_enable[e] = alloc_hit[e] || report_entry_hit[e];
+      bank_nxt[e] = bank[e];
+      for (int f = 0; f < NUM_FUS; f++) begin
+        for (int g = 0; g < MAX_GROUPS; g++) begin
+          if (report_hit[f][e] && report_groups[f][g]) begin
+            bank_nxt[e][g].fflags = bank_nxt[e][g].fflags | i_cpl[f].fflags;
+            bank_nxt[e][g].vxsat  = bank_nxt[e][g].vxsat | i_cpl[f].vxsat;
+          end
+        end
+      end
+      if (alloc_hit[e]) bank_nxt[e] = '0;
+    end
+  end
+
+  // Store flags per entry
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_bank
+    logic gclk;
+    entry_flags_t flags_r;
+
+    avc_clock_gate u_bank_gate (
+        .i_clk    (i_clk),
+        .i_enable (bank_enable[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      flags_r <= bank_nxt[e];
+    end
+
+    assign bank[e] = flags_r;
+  end
+
+  // Accrue the head flags
+  // The bank already holds every report of the previous cycle, which is the
+  // earliest cycle in which the head can retire after its last report.
+  always_comb begin
+    head_bank = '0;
+    head_keep = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (head_hit[e]) begin
+        head_bank = bank[e];
+        head_keep = i_entry[e].group_mask[MAX_GROUPS-1:0];
+      end
+    end
+
+    head_accrued = '0;
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      if (head_keep[g]) head_accrued = head_accrued | head_bank[g];
+    end
+  end
+
+  assign o_retire_fflags = head_accrued.fflags;
+  assign o_retire_vxsat  = head_accrued.vxsat;
+
+  // Answer the settled query
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      older_producer[e] = i_valid[e] && (i_entry[e].flag_fp || i_entry[e].flag_sat) &&
+          stag_older(i_entry[e].stag, i_flagq_stag);
+    end
+    settled_nxt = i_flagq_valid && !(|older_producer);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= settled_nxt;
+    end
+  end
+
+  assign o_flagq_settled = settled_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_settled_follows_query :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flagq_settled |-> $past(
+      i_flagq_valid
+  ));
+
+  a_settled_no_older_producer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flagq_settled |-> $past(
+      !(|older_producer)
+  ));
+
+  a_report_not_on_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(alloc_hit & report_entry_hit)));
+
+  for (genvar f = 0; f < NUM_FUS; f++) begin : gen_report_assert
+    a_report_one_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(report_groups[f]));
+  end
+
+  a_head_flags_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_valid & head_hit)) |-> !$isunknown(
+      {o_retire_fflags, o_retire_vxsat}
+  ));
+`endif
+
+endmodule
