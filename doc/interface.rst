@@ -19,7 +19,7 @@ reset, ``i_rst_n``. Every port is sampled on the rising edge of ``i_clk``.
 A cycle in which ``i_rst_n`` is low is a reset cycle. At the end of a reset
 cycle every control state is cleared: the op table is empty, no entry is
 resolved, the resolution horizon and the answer horizon are forgotten, every
-sticky error bit is low, and every clock-enable request is low. During a reset
+sticky error bit is low, and every clock-enable handshake is idle. During a reset
 cycle no port accepts a transfer and every valid, grant, request and accept
 output is low, whatever the inputs. The first cycle in which ``i_rst_n`` is
 high is an ordinary cycle with an empty table: ``o_disp_ready`` can be high and
@@ -166,7 +166,8 @@ completed all its groups at dispatch.
 The lanes of an entry cover its destination and every source: the number of
 bits is ``evl`` times the widest of EEW, ``src_eew`` and ``idx_eew``, and the
 entry uses the lowest ``ceil(bits / 64)`` lanes, or all four from 256 bits up.
-Permute-class entries use every lane.
+Permute-class entries use every lane, and a ``GRP_SCALAR`` entry always uses
+lane 0, because it reads element 0 whatever evl is.
 
 Ports
 -----
@@ -571,8 +572,9 @@ Settled query
 A scalar access to fflags, vxsat, vcsr or fcsr presents its scalar tag on
 ``i_flagq_stag`` with ``i_flagq_valid`` and holds it until it sees
 ``o_flagq_settled``. ``o_flagq_settled`` is high in the cycle after a query
-when no valid entry older than the query's tag has ``flag_fp`` or ``flag_sat``
-set. Younger entries never hold it, because they cannot resolve before the
+when no entry that is valid in the query's cycle and older than the query's
+tag has ``flag_fp`` or ``flag_sat`` set. An entry that retires in the query's
+cycle still counts for that query. Younger entries never hold it, because they cannot resolve before the
 access itself executes.
 
 Error status
@@ -652,7 +654,46 @@ The trap and trim answers, the kill broadcast with its drain window, scalar
 flushes, interrupts and the clock-enable handshake are specified with their
 logic. Until then the block never answers a trap or trim, never kills, never
 accepts an interrupt, and holds every clock-enable request high from the first
-cycle after reset.
+cycle after reset. The rules below are fixed already, because the units built
+now must leave room for them.
+
+Interrupt point
+~~~~~~~~~~~~~~~
+
+When ``i_irq_pending`` is registered high, the block holds every write grant
+and store release for one cycle and then chooses Y, the youngest entry with a
+granted group or a released store element.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Y
+     - Accept
+   * - Arithmetic with more than one group and ``no_stop`` low, with groups
+       still to grant
+     - At Y, with vstart S, the first element of the group after Y's highest
+       granted group
+   * - Load or store with elements still to grant or release
+     - At Y, with vstart S, the first element past its granted groups (a store
+       uses its release limit). When Y has a decided trap or trim at element
+       f, S is capped at f and Y counts as having work left.
+   * - Any other Y (including every ``no_stop`` entry)
+     - After Y: ``o_irq_accept`` carries Y's scalar tag with ``after`` high and
+       vstart 0, and every entry younger than Y is killed
+   * - No entry has written
+     - At the head, with the head's own vstart
+
+``no_stop`` is set for reductions, ``vcompress.vm`` and ``viota.m``, which
+RVV 1.0 requires to run with vstart 0, so they either finish before the
+interrupt point or are killed whole. An accept is never placed at an entry
+that the scalar core could still flush, because such an entry is younger
+than Y.
+
+When the accept is at Y with stop S, Y is granted and released only below S
+until it retires, and is then retired with outcome interrupted and
+vstart S. The accept lifts the hold for entries older than Y and for nothing
+else, so no group at or above S is ever written. Y's flags cover exactly its
+groups below S.
 
 Unit boundaries
 ---------------

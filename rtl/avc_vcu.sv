@@ -1,0 +1,491 @@
+// Andradite-VCU top level
+
+module avc_vcu
+  import avc_pkg::NUM_FUS;
+  import avc_pkg::NUM_LANES;
+  import avc_pkg::XLATE_PORTS;
+  import avc_pkg::VL_W;
+  import avc_pkg::FFLAGS_W;
+  import avc_pkg::ERR_W;
+  import avc_pkg::ERR_REPORT_FREE;
+  import avc_pkg::ERR_GROUP_RANGE;
+  import avc_pkg::ERR_XLATE_RANGE;
+  import avc_pkg::ERR_XLATE_FREE;
+  import avc_pkg::FU_STORE;
+  import avc_pkg::scalar_tag_t;
+  import avc_pkg::vcu_tag_t;
+  import avc_pkg::dispatch_t;
+  import avc_pkg::entry_t;
+  import avc_pkg::write_req_t;
+  import avc_pkg::complete_t;
+  import avc_pkg::xlate_t;
+  import avc_pkg::answer_t;
+  import avc_pkg::retire_t;
+  import avc_pkg::release_t;
+  import avc_pkg::wake_t;
+  import avc_pkg::irq_accept_t;
+  import avc_pkg::stag_older;
+#(
+    parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
+    parameter int VLEN = avc_pkg::VLEN,
+    parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS,
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    // Dispatch
+    input  logic      i_disp_valid,
+    input  dispatch_t i_disp,
+    output logic      o_disp_ready,
+    output vcu_tag_t  o_disp_tag,
+
+    // Resolution and flush
+    input logic        i_resolve_valid,
+    input scalar_tag_t i_resolve_stag,
+    // verilator lint_off UNUSEDSIGNAL
+    // Flushes are taken by the squash unit, which is not part of this build.
+    input logic        i_flush_valid,
+    input scalar_tag_t i_flush_stag,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Write requests
+    input  logic       [NUM_FUS-1:0]           i_wr_req_valid,
+    input  write_req_t [NUM_FUS-1:0]           i_wr_req,
+    output logic       [NUM_FUS-1:0]           o_wr_grant,
+    output logic       [NUM_FUS-1:0][VL_W-1:0] o_wr_elem_limit,
+
+    // Completion reports
+    input logic      [NUM_FUS-1:0] i_cpl_valid,
+    input complete_t [NUM_FUS-1:0] i_cpl,
+
+    // Translation reports
+    input logic   [XLATE_PORTS-1:0] i_xlate_valid,
+    input xlate_t [XLATE_PORTS-1:0] i_xlate,
+
+    // Answers
+    output logic        o_ans_valid,
+    output scalar_tag_t o_ans_stag,
+    output logic        o_ans_event_valid,
+    output answer_t     o_ans_event,
+
+    // Retirement
+    output logic    o_ret_valid,
+    output retire_t o_ret,
+
+    // Kill broadcast
+    output logic                   o_kill_valid,
+    output logic [NUM_ENTRIES-1:0] o_kill_mask,
+
+    // Store release
+    output logic     o_rel_valid,
+    output release_t o_rel,
+
+    // Chaining
+    output logic [NUM_ENTRIES-1:0]                 o_chain_live,
+    output logic [NUM_ENTRIES-1:0][MAX_GROUPS-1:0] o_chain_groups,
+
+    // Settled query
+    input  logic        i_flagq_valid,
+    input  scalar_tag_t i_flagq_stag,
+    output logic        o_flagq_settled,
+
+    // Interrupts and power
+    // verilator lint_off UNUSEDSIGNAL
+    // Interrupts, wake hints and acknowledges are taken by the interrupt and
+    // power units, which are not part of this build.
+    input  logic                        i_irq_pending,
+    output logic                        o_irq_accept_valid,
+    output irq_accept_t                 o_irq_accept,
+    input  logic                        i_wake_valid,
+    input  wake_t                       i_wake,
+    output logic        [  NUM_FUS-1:0] o_fu_ce_req,
+    input  logic        [  NUM_FUS-1:0] i_fu_ce_ack,
+    output logic        [NUM_LANES-1:0] o_lane_ce_req,
+    input  logic        [NUM_LANES-1:0] i_lane_ce_ack,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Protocol errors
+    output logic [ERR_W-1:0] o_err_status
+);
+
+  // Dispatch
+  logic alloc;
+  vcu_tag_t alloc_tag;
+  entry_t alloc_entry;
+
+  // Op table
+  logic [NUM_ENTRIES-1:0] valid;
+  entry_t entry[NUM_ENTRIES];
+  vcu_tag_t head;
+  vcu_tag_t tail;
+  logic full;
+  logic [NUM_ENTRIES-1:0] resolved;
+
+  // Squash
+  logic [NUM_ENTRIES-1:0] kill_mask;
+  logic drain;
+
+  // Completion
+  logic [MAX_GROUPS-1:0] done_groups[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] finished;
+  logic [MAX_GROUPS-1:0] chain_groups[NUM_ENTRIES];
+
+  // Translation, grant and answers
+  logic [NUM_ENTRIES-1:0] cleared;
+  logic [VL_W-1:0] frontier[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] answered;
+  logic [NUM_ENTRIES-1:0] release_done;
+  logic [NUM_FUS-1:0] wr_grant;
+  logic [VL_W-1:0] wr_elem_limit[NUM_FUS];
+  logic rel_valid;
+  logic ans_valid;
+  logic ans_event_valid;
+
+  // Flags and retirement
+  logic [FFLAGS_W-1:0] retire_fflags;
+  logic retire_vxsat;
+  logic retire;
+  logic ret_valid;
+  logic flagq_settled;
+
+  // Errors
+  logic [ERR_W-1:0] intake_error;
+  logic [ERR_W-1:0] completion_error;
+  logic xlate_err_range;
+  logic xlate_err_free;
+  logic grant_err_free;
+  logic grant_err_range;
+  logic [ERR_W-1:0] error_pulse;
+  logic [ERR_W-1:0] err_status_r;
+
+  // Port arrays
+  write_req_t wr_req[NUM_FUS];
+  complete_t cpl[NUM_FUS];
+  xlate_t xlate[XLATE_PORTS];
+
+  // Unpack the port buses
+  always_comb begin
+    for (int f = 0; f < NUM_FUS; f++) begin
+      wr_req[f] = i_wr_req[f];
+      cpl[f] = i_cpl[f];
+      o_wr_elem_limit[f] = wr_elem_limit[f];
+    end
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      xlate[p] = i_xlate[p];
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      o_chain_groups[e] = chain_groups[e];
+    end
+  end
+
+  // Tie off the squash unit
+  assign kill_mask = '0;
+  assign drain = 1'b0;
+
+  avc_intake #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_intake (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_disp_valid (i_disp_valid),
+      .i_disp       (i_disp),
+      .o_disp_ready (o_disp_ready),
+      .o_disp_tag   (o_disp_tag),
+      .i_full       (full),
+      .i_tail       (tail),
+      .i_retire     (retire),
+      .i_drain      (drain),
+      .o_alloc      (alloc),
+      .o_alloc_tag  (alloc_tag),
+      .o_alloc_entry(alloc_entry),
+      .o_error      (intake_error)
+  );
+
+  avc_op_table #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_op_table (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_en      (i_test_en),
+      .i_alloc        (alloc),
+      .i_alloc_tag    (alloc_tag),
+      .i_alloc_entry  (alloc_entry),
+      .i_retire       (retire),
+      .i_kill_mask    (kill_mask),
+      .i_resolve_valid(i_resolve_valid),
+      .i_resolve_stag (i_resolve_stag),
+      .o_valid        (valid),
+      .o_entry        (entry),
+      .o_head         (head),
+      .o_tail         (tail),
+      .o_full         (full),
+      .o_resolved     (resolved)
+  );
+
+  avc_completion #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_completion (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
+      .i_alloc       (alloc),
+      .i_alloc_tag   (alloc_tag),
+      .i_alloc_entry (alloc_entry),
+      .i_valid       (valid),
+      .i_entry       (entry),
+      .i_head        (head),
+      .i_retire      (retire),
+      .i_kill_mask   (kill_mask),
+      .i_drain       (drain),
+      .i_cpl_valid   (i_cpl_valid),
+      .i_cpl         (cpl),
+      .o_done_groups (done_groups),
+      .o_finished    (finished),
+      .o_chain_live  (o_chain_live),
+      .o_chain_groups(chain_groups),
+      .o_error       (completion_error)
+  );
+
+  avc_xlate_track #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS),
+      .XLATE_PORTS(XLATE_PORTS)
+  ) u_xlate_track (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_alloc      (alloc),
+      .i_alloc_tag  (alloc_tag),
+      .i_alloc_entry(alloc_entry),
+      .i_valid      (valid),
+      .i_kill_mask  (kill_mask),
+      .i_drain      (drain),
+      .i_xlate_valid(i_xlate_valid),
+      .i_xlate      (xlate),
+      .o_cleared    (cleared),
+      .o_frontier   (frontier),
+      .o_err_range  (xlate_err_range),
+      .o_err_free   (xlate_err_free)
+  );
+
+  avc_write_grant #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_write_grant (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_en      (i_test_en),
+      .i_alloc        (alloc),
+      .i_alloc_tag    (alloc_tag),
+      .i_alloc_entry  (alloc_entry),
+      .i_valid        (valid),
+      .i_resolved     (resolved),
+      .i_entry        (entry),
+      .i_head         (head),
+      .i_kill_mask    (kill_mask),
+      .i_retire       (retire),
+      .i_drain        (drain),
+      .i_cleared      (cleared),
+      .i_frontier     (frontier),
+      .i_wr_req_valid (i_wr_req_valid),
+      .i_wr_req       (wr_req),
+      .o_wr_grant     (wr_grant),
+      .o_wr_elem_limit(wr_elem_limit),
+      .o_rel_valid    (rel_valid),
+      .o_rel          (o_rel),
+      .o_release_done (release_done),
+      .o_err_free     (grant_err_free),
+      .o_err_range    (grant_err_range)
+  );
+
+  avc_fault_horizon #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_fault_horizon (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_test_en        (i_test_en),
+      .i_alloc          (alloc),
+      .i_alloc_tag      (alloc_tag),
+      .i_valid          (valid),
+      .i_entry          (entry),
+      .i_head           (head),
+      .i_kill_mask      (kill_mask),
+      .i_cleared        (cleared),
+      .o_answered       (answered),
+      .o_ans_valid      (ans_valid),
+      .o_ans_stag       (o_ans_stag),
+      .o_ans_event_valid(ans_event_valid),
+      .o_ans_event      (o_ans_event)
+  );
+
+  avc_flag_merge #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_flag_merge (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_en      (i_test_en),
+      .i_alloc        (alloc),
+      .i_alloc_tag    (alloc_tag),
+      .i_valid        (valid),
+      .i_entry        (entry),
+      .i_head         (head),
+      .i_done_groups  (done_groups),
+      .i_cpl_valid    (i_cpl_valid),
+      .i_cpl          (cpl),
+      .o_retire_fflags(retire_fflags),
+      .o_retire_vxsat (retire_vxsat),
+      .i_flagq_valid  (i_flagq_valid),
+      .i_flagq_stag   (i_flagq_stag),
+      .o_flagq_settled(flagq_settled)
+  );
+
+  avc_retire #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_retire (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_en      (i_test_en),
+      .i_valid        (valid),
+      .i_entry        (entry),
+      .i_head         (head),
+      .i_resolved     (resolved),
+      .i_answered     (answered),
+      .i_finished     (finished),
+      .i_release_done (release_done),
+      .i_retire_fflags(retire_fflags),
+      .i_retire_vxsat (retire_vxsat),
+      .o_retire       (retire),
+      .o_ret_valid    (ret_valid),
+      .o_ret          (o_ret)
+  );
+
+  // Gather protocol errors
+  always_comb begin
+    error_pulse = intake_error | completion_error;
+    error_pulse[ERR_XLATE_RANGE] = error_pulse[ERR_XLATE_RANGE] || xlate_err_range;
+    error_pulse[ERR_XLATE_FREE] = error_pulse[ERR_XLATE_FREE] || xlate_err_free;
+    error_pulse[ERR_REPORT_FREE] = error_pulse[ERR_REPORT_FREE] || grant_err_free;
+    error_pulse[ERR_GROUP_RANGE] = error_pulse[ERR_GROUP_RANGE] || grant_err_range;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_status_r <= '0;
+    end else begin
+      err_status_r <= err_status_r | error_pulse;
+    end
+  end
+
+  assign o_err_status = err_status_r;
+
+  // Hold clock-enable requests
+  // A request register cleared by reset would still be low in the first cycle
+  // after it, so the requests follow the reset input directly.
+  assign o_fu_ce_req = {NUM_FUS{i_rst_n}};
+  assign o_lane_ce_req = {NUM_LANES{i_rst_n}};
+
+  // Tie off kills and interrupts
+  assign o_kill_valid = 1'b0;
+  assign o_kill_mask = '0;
+  assign o_irq_accept_valid = 1'b0;
+  assign o_irq_accept = '0;
+
+  // Gate valid outputs in reset
+  // Registered valids can still be high in the first reset cycle, so every
+  // valid and grant at the port is masked by reset.
+  assign o_wr_grant = wr_grant & {NUM_FUS{i_rst_n}};
+  assign o_ans_valid = ans_valid && i_rst_n;
+  assign o_ans_event_valid = ans_event_valid && i_rst_n;
+  assign o_ret_valid = ret_valid && i_rst_n;
+  assign o_rel_valid = rel_valid && i_rst_n;
+  assign o_flagq_settled = flagq_settled && i_rst_n;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NUM_ENTRIES-1:0] head_hit;
+  logic [NUM_ENTRIES-1:0] younger_than_head;
+  logic [NUM_FUS-1:0] grant_unresolved;
+  vcu_tag_t head_after;
+
+  assign head_after = (head == vcu_tag_t'(NUM_ENTRIES - 1)) ? '0 : head + 1'b1;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      head_hit[e] = head == vcu_tag_t'(e);
+      younger_than_head[e] = 1'b0;
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (head_hit[e]) begin
+        for (int other = 0; other < NUM_ENTRIES; other++) begin
+          younger_than_head[other] = other != e && valid[other] &&
+              stag_older(entry[e].stag, entry[other].stag);
+        end
+      end
+    end
+    for (int f = 0; f < NUM_FUS; f++) begin
+      grant_unresolved[f] = 1'b0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (i_wr_req[f].tag == vcu_tag_t'(e)) begin
+          grant_unresolved[f] = f != int'(FU_STORE) && o_wr_grant[f] && !(valid[e] && resolved[e]);
+        end
+      end
+    end
+  end
+
+  a_outputs_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_disp_ready || o_ret_valid || o_ans_valid ||
+      o_ans_event_valid || o_kill_valid || o_rel_valid || o_irq_accept_valid || o_flagq_settled ||
+      (|o_wr_grant) || (|o_fu_ce_req) || (|o_lane_ce_req)));
+
+  a_retire_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
+      ((valid & ~head_hit) == younger_than_head));
+
+  a_head_steps_on_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |=> head == $past(head_after));
+
+  a_head_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire |=> head == $past(head));
+
+  a_retire_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> |(head_hit & valid &
+      resolved & answered & finished & release_done));
+
+  a_grant_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_unresolved == '0);
+
+  a_err_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> &(o_err_status | ~$past(
+      o_err_status
+  )));
+
+  a_ce_requests_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&o_fu_ce_req) && (&o_lane_ce_req));
+`endif
+
+endmodule
