@@ -1,11 +1,11 @@
-rtl/avc_pkg.sv
-rtl/avc_clock_gate.sv
-rtl/avc_intake.sv
-rtl/avc_op_table.sv
-rtl/avc_completion.sv
-rtl/avc_xlate_track.sv
-rtl/avc_write_grant.sv
-rtl/avc_fault_horizon.sv
-rtl/avc_flag_merge.sv
-rtl/avc_retire.sv
-rtl/avc_vcu.sv
+avc_pkg.sv
+avc_clock_gate.sv
+avc_intake.sv
+avc_op_table.sv
+avc_completion.sv
+avc_xlate_track.sv
+avc_write_grant.sv
+avc_fault_horizon.sv
+avc_flag_merge.sv
+avc_retire.sv
+avc_vcu.sv

@@ -325,15 +325,11 @@ module avc_write_grant
   end
 
   // Protocol errors from the functional units
-  // A testbench that drives protocol errors on purpose defines
-  // AVC_NO_PROTOCOL_ASSERT and checks the error pulses instead.
-`ifndef AVC_NO_PROTOCOL_ASSERT
   a_request_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|req_free && !i_drain));
 
   a_request_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|req_outside));
-`endif
 `endif
 
 endmodule

@@ -480,15 +480,11 @@ module avc_xlate_track
   end
 
   // Protocol errors from the load-store unit
-  // A testbench that drives protocol errors on purpose defines
-  // AVC_NO_PROTOCOL_ASSERT and checks the error pulses instead.
-`ifndef AVC_NO_PROTOCOL_ASSERT
   a_xlate_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|xlate_err_free));
 
   a_xlate_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|xlate_err_range));
-`endif
 `endif
 
 endmodule

@@ -1,0 +1,5 @@
+`verilator_config
+
+// Package constants serve the testbench, the register header and units that
+// read only some of them, so an unused one in a given build is expected.
+lint_off -rule UNUSEDPARAM -file "*/avc_pkg.sv"
