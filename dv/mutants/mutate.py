@@ -1,0 +1,346 @@
+#!/usr/bin/env python3
+# Mutation testing
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "in_ci", "note"]
+BANNER = ("# Deliberate test bugs. Each row is a one-line RTL fault that make mutants applies to a copy "
+          "under build/mutants/, never to rtl/. Rows are drawn by dv/mutants/mutate.py draw.")
+MAX_WAIVED = 2
+SKIP_WORDS = re.compile(r"^\s*(module|endmodule|input|output|inout|logic|wire|reg|bit|int|localparam|parameter|"
+                        r"typedef|import|function|endfunction|task|endtask|genvar|generate|endgenerate|for|"
+                        r"begin|end|endcase|default\s*:\s*;|always_ff|always_comb|always_latch|`)\b")
+SKIP_TEXT = re.compile(r"\$|\bassert\b|\bassume\b|\bcover\b|\bdisable\b")
+CONTROL_NAME = re.compile(r"valid|ready|state|busy|done|kill|flush|squash|stall|grant|req|ack|_en\b|enable|wake|"
+                          r"trap|retire|head|tail|ptr|count|full|empty|pending|live|accept|hold|settled|sel")
+KEYWORDS = {"assign", "if", "else", "case", "unique", "priority", "begin", "end", "inside", "or", "and", "not"}
+
+
+# Fault operators, tried in this fixed order
+
+def invert_condition(text):
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    depth, start = 0, match.end() - 1
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return text[:start] + "(!" + text[start:index + 1] + ")" + text[index + 1:]
+    return None
+
+
+def swap_and_or(text):
+    match = re.search(r"&&|\|\|", text)
+    if not match:
+        return None
+    return text[:match.start()] + ("||" if match.group() == "&&" else "&&") + text[match.end():]
+
+
+def change_comparison(text):
+    assignment = re.match(r"\s*[\w.\[\]:+\-\s]*?<=", text)
+    offset = assignment.end() if assignment and "(" not in assignment.group() else 0
+    swap = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+    match = re.compile(r"(?<![<>=!\-|])(==|!=|<=|>=|<|>)(?![<>=])").search(text, offset)
+    if not match:
+        return None
+    return text[:match.start()] + swap[match.group()] + text[match.end():]
+
+
+def off_by_one(text):
+    body = text.split("=", 1)
+    if len(body) < 2:
+        return None
+    match = re.search(r"(\d+)'d(\d+)|(?<!['\w])(\d+)(?![\w'])", body[1])
+    if not match:
+        return None
+    if match.group(1):
+        width, value = int(match.group(1)), int(match.group(2))
+        value = value + 1 if value + 1 < 2 ** width else value - 1
+        literal = f"{width}'d{value}"
+    else:
+        literal = str(int(match.group(3)) + 1)
+    start = len(body[0]) + 1
+    return text[:start] + body[1][:match.start()] + literal + body[1][match.end():]
+
+
+def drop_term(text):
+    match = re.search(r"(?<=[\w\])])\s*(\|\||&&|\||&)\s*[!~]?[A-Za-z_]\w*(?:\.\w+|\[[^\]]*\])*(?![\w.\[(])", text)
+    if not match:
+        return None
+    return text[:match.start()] + text[match.end():]
+
+
+def swap_reset_value(text, in_reset):
+    if not in_reset:
+        return None
+    swap = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}
+    match = re.search(r"<=\s*('0|'1|1'b0|1'b1)\s*;", text)
+    if not match:
+        return None
+    return text[:match.start(1)] + swap[match.group(1)] + text[match.end(1):]
+
+
+def signal_to_constant(text):
+    body = re.search(r"(<=|=)(?!=)", text)
+    if not body:
+        return None
+    for match in re.finditer(r"(?<!['\w.])[a-z_]\w*(?:\.\w+|\[[^\]]*\])*(?!\s*(?:\(|::|\w))", text[body.end():]):
+        if match.group() not in KEYWORDS:
+            start = body.end() + match.start()
+            end = body.end() + match.end()
+            return text[:start] + "'0" + text[end:]
+    return None
+
+
+OPERATORS = {
+    "invert_condition": lambda text, reset: invert_condition(text),
+    "swap_and_or": lambda text, reset: swap_and_or(text),
+    "change_comparison": lambda text, reset: change_comparison(text),
+    "off_by_one": lambda text, reset: off_by_one(text),
+    "drop_term": lambda text, reset: drop_term(text),
+    "swap_reset_value": swap_reset_value,
+    "signal_to_constant": lambda text, reset: signal_to_constant(text),
+}
+
+
+# Table access
+
+def read_table(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"error: cannot read mutant row: {line}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    lines = [BANNER, "\t".join(COLUMNS)] + ["\t".join(row[key] for key in COLUMNS) for row in rows]
+    path.write_text("\n".join(lines) + "\n")
+
+
+# Drawing
+
+def random_source(build, seed, label):
+    path = build / f"random_{hashlib.sha256(f'{seed}:{label}'.encode()).hexdigest()[:16]}.bin"
+    path.write_bytes(hashlib.shake_256(f"{seed}:{label}".encode()).digest(1 << 16))
+    return path
+
+
+def shuffle(build, seed, label, items, count):
+    listing = build / "candidates.txt"
+    listing.write_text("".join(item + "\n" for item in items))
+    source = random_source(build, seed, label)
+    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", str(listing)],
+                            check=True, capture_output=True, text=True).stdout.split("\n")
+    return [item for item in picked if item]
+
+
+def scan_lines(path):
+    in_reset, reset_depth, skip_depth = False, 0, 0
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.split("//", 1)[0].rstrip()
+        words = len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
+        if re.match(r"\s*`ifndef\s+SYNTHESIS|\s*(property|sequence)\b", text) or (
+                skip_depth and re.match(r"\s*`if(n)?def\b", text)):
+            skip_depth += 1
+        elif skip_depth and re.match(r"\s*`endif|\s*(endproperty|endsequence)\b", text):
+            skip_depth -= 1
+            continue
+        current = in_reset
+        if in_reset and reset_depth < 0:
+            in_reset = not text.strip()
+        elif in_reset:
+            reset_depth += words
+            in_reset = current = reset_depth > 0 and not re.match(r"\s*end\s+else\b", text)
+        if re.search(r"if\s*\(\s*[!~]\s*i_rst_n\s*\)", text):
+            in_reset, reset_depth = True, (1 if words > 0 else -1)
+            continue
+        if skip_depth or not text.strip() or SKIP_WORDS.match(text) or SKIP_TEXT.search(text):
+            continue
+        yield number, text.strip(), current
+
+
+def draw(args, root, build):
+    table = root / "dv/mutants/mutants.tsv"
+    rows = read_table(table) if table.exists() else []
+    taken = {(row["file"], row["old"]) for row in rows}
+    files = sorted(path for path in (root / "rtl").glob("avc_*.sv")
+                   if path.name not in ("avc_pkg.sv", f"{args.clock_gate}.sv"))
+    classes = {"control": [], "data": []}
+    lookup = {}
+
+    # Collect mutable lines by class
+    for path in files:
+        relative = path.relative_to(root).as_posix()
+        for number, text, in_reset in scan_lines(path):
+            if (relative, text) in taken:
+                continue
+            operators = [name for name, apply in OPERATORS.items() if apply(text, in_reset)]
+            if not operators:
+                continue
+
+            # Use signal_to_constant only where nothing else fits, because it fits almost every line
+            operators = [name for name in operators if name != "signal_to_constant"] or operators
+            target = re.match(r"\s*(?:assign\s+)?([\w.]+)", text)
+            control = (re.search(r"\b(if|case)\b|[?!<>]|&&|\|\||==", text) or in_reset
+                       or (target and CONTROL_NAME.search(target.group(1))))
+            key = f"{relative}:{number}"
+            classes["control" if control else "data"].append(key)
+            lookup[key] = (relative, number, text, in_reset, operators)
+    print(f"draw: {len(classes['control'])} control and {len(classes['data'])} data lines in {len(files)} files")
+
+    # Draw half from control logic
+    data_count = min(args.count - args.count // 2, len(classes["data"]))
+    picks = [("control", key) for key in shuffle(build, args.seed, "control", classes["control"],
+                                                 args.count - data_count)]
+    picks += [("data", key) for key in shuffle(build, args.seed, "data", classes["data"], data_count)]
+    serial = max([int(row["id"][1:]) for row in rows] + [0])
+    for kind, key in picks:
+        relative, number, text, in_reset, operators = lookup[key]
+        serial += 1
+        name = f"m{serial:02d}"
+        operator = shuffle(build, args.seed, f"operator:{name}", operators, 1)[0]
+        unit = Path(relative).stem.replace("avc_", "", 1)
+        bench = f"tb_{unit}" if (root / f"dv/tb_{unit}.f").exists() else "tb"
+        rows.append({"id": name, "file": relative, "line": str(number), "old": text,
+                     "new": OPERATORS[operator](text, in_reset), "operator": operator,
+                     "test": f"{bench}:*", "in_ci": "no", "note": f"{kind}, not run"})
+        print(f"{name} {relative}:{number} {operator}")
+    write_table(table, rows)
+    print(f"draw: {len(picks)} rows added to {table.relative_to(root)}")
+
+
+# Running
+
+def apply(row, root, folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(root / "rtl", folder / "rtl")
+    shutil.copytree(root / "dv", folder / "dv", ignore=shutil.ignore_patterns("mutants"))
+    path = folder / row["file"]
+    if not path.exists():
+        return "line gone"
+    lines = path.read_text().split("\n")
+    number = int(row["line"]) - 1
+    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
+        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return None
+
+
+def run_one(row, root, build):
+    folder = build / row["id"]
+    start = time.time()
+    verdict = apply(row, root, folder)
+    if not verdict:
+        env = dict(os.environ, ROOT=str(folder), TEST_OUT=str(folder / "test"), JOBS="1", STOP_ON_FAIL="1")
+        subprocess.run([str(folder / "dv/run_tests.sh")] + row["test"].split(","), env=env,
+                       stdout=open(folder / "run.log", "w"), stderr=subprocess.STDOUT)
+        results = {}
+        for result in sorted((folder / "test").glob("*/result")):
+            words = result.read_text().split()
+            if "known" not in words:
+                results[result.parent.name] = words[0]
+        failed = [name for name, word in results.items() if word == "FAIL"]
+        if failed:
+            verdict = f"killed by {failed[0]}"
+        elif not results:
+            verdict = "no test ran"
+        elif "BUILD" in results.values():
+            verdict = "no build"
+        elif "TIMEOUT" in results.values():
+            verdict = "time-out"
+        elif "CRASH" in results.values():
+            verdict = "crash"
+        else:
+            verdict = "survived"
+    sys.stdout.write(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict} "
+                     f"({time.time() - start:.0f} s)\n")
+    sys.stdout.flush()
+    return verdict
+
+
+def run(args, root, build):
+    table = root / "dv/mutants/mutants.tsv"
+    if not table.exists():
+        sys.exit(f"error: no mutant table at {table}")
+    if "SIM_RUN" not in os.environ:
+        sys.exit("error: SIM_RUN is not set; run through make mutants")
+    rows = [row for row in read_table(table)
+            if (not args.ci or row["in_ci"] == "yes") and (not args.id or row["id"] in args.id)]
+    if not rows:
+        print("mutants: no rows selected" + (" (none marked for CI)" if args.ci else ""))
+        return 0 if args.ci and not args.id else 1
+    print(f"mutants: {len(rows)} rows on {args.jobs} jobs")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, root, build), rows))
+
+    # Tally and record
+    waived = [row for row, verdict in zip(rows, verdicts)
+              if verdict == "survived" and re.search(r"waived|equivalent", row["note"])]
+    bad = [(row, verdict) for row, verdict in zip(rows, verdicts)
+           if not verdict.startswith("killed") and row not in waived]
+    (build / "results.tsv").write_text("".join(f"{row['id']}\t{verdict}\n" for row, verdict in zip(rows, verdicts)))
+    if args.record:
+        everything = read_table(table)
+        for row in everything:
+            for done, verdict in zip(rows, verdicts):
+                if done["id"] == row["id"] and not re.search(r"waived|equivalent", row["note"]):
+                    row["note"] = row["note"].split(",")[0] + ", " + verdict
+        write_table(table, everything)
+    for row, verdict in bad:
+        print(f"not killed: {row['id']} {verdict}, see {build / row['id'] / 'run.log'}")
+    killed = sum(verdict.startswith("killed") for verdict in verdicts)
+    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} not killed")
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} waived survivors, at most {MAX_WAIVED} allowed")
+        return 1
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=Path(__file__).absolute().parents[2], type=Path)
+    parser.add_argument("--build", type=Path)
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--seed", default="andradite-1")
+    drawing.add_argument("--clock-gate", default="avc_clock_gate")
+    running = commands.add_parser("run")
+    running.add_argument("--ci", action="store_true")
+    running.add_argument("--record", action="store_true")
+    running.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", os.cpu_count())))
+    running.add_argument("id", nargs="*")
+    args = parser.parse_args()
+    root = args.root.resolve()
+    build = (args.build or root / "build/mutants").resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    if args.command == "draw":
+        draw(args, root, build)
+        return 0
+    return run(args, root, build)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
