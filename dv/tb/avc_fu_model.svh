@@ -1,0 +1,168 @@
+// Functional unit: write requests and completion reports per group
+
+// One group of one instruction on its way through the unit
+class avc_fu_job;
+  avc_instr instr;
+  vcu_tag_t tag;
+  int group;
+  int field;
+  int tracked;
+  int ready_cycle;
+  bit granted;
+  int cpl_cycle;
+  int order;
+endclass
+
+class avc_fu_model;
+  avc_knobs knobs;
+  op_class_e unit;
+  int cycle;
+
+  avc_fu_job waiting[$];
+  avc_fu_job writing[$];
+  avc_fu_job request;
+  int held;
+  bit request_on;
+
+  int busy_cycles;
+  int stall_cycles;
+
+  function new(op_class_e unit, avc_knobs knobs);
+    this.unit = unit;
+    this.knobs = knobs;
+  endfunction
+
+  function bit idle();
+    return waiting.size() == 0 && writing.size() == 0 && request == null;
+  endfunction
+
+  // Queue every tracked group of a dispatched instruction of this unit
+  function void accept(avc_instr instr, int cycle);
+    int order[$];
+    int start;
+    if (instr.req_order.size() > 0) begin
+      order = instr.req_order;
+    end else begin
+      for (int k = 0; k < MAX_GROUPS; k++) if (instr.group_mask[k]) order.push_back(k);
+      if (chance(20)) order.shuffle();
+    end
+    start = cycle + 1 + urange(0, int'(knobs.fu_wait_max));
+    foreach (order[i]) begin
+      avc_fu_job job = new();
+      job.instr = instr;
+      job.tag = instr.tag;
+      job.tracked = order[i];
+      job.group = order[i] / instr.nf;
+      job.field = order[i] % instr.nf;
+      job.ready_cycle = start + i + urange(0, int'(knobs.fu_wait_max) / 2);
+      job.order = i;
+      waiting.push_back(job);
+    end
+  endfunction
+
+  // Oldest ready job, or a random ready one
+  function avc_fu_job pick();
+    int ready[$];
+    foreach (waiting[i])
+      if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests) ready.push_back(i);
+    if (ready.size() == 0) return null;
+    if (chance(int'(knobs.fu_oldest_pct))) begin
+      int oldest = ready[0];
+      foreach (ready[i])
+        if (older_job(waiting[ready[i]], waiting[oldest])) oldest = ready[i];
+      return take(oldest);
+    end
+    return take(ready[urange(0, ready.size() - 1)]);
+  endfunction
+
+  function bit older_job(avc_fu_job a, avc_fu_job b);
+    return a.instr.seq < b.instr.seq || (a.instr.seq == b.instr.seq && a.order < b.order);
+  endfunction
+
+  function avc_fu_job take(int index);
+    avc_fu_job job = waiting[index];
+    waiting.delete(index);
+    return job;
+  endfunction
+
+  // A completion may go once its turn in the directed order has come
+  function bit cpl_allowed(avc_fu_job job);
+    avc_instr instr = job.instr;
+    if (instr.cpl_order.size() == 0) return 1'b1;
+    return instr.cpl_order[0] == job.tracked;
+  endfunction
+
+  function void drive(ref avc_in_t in);
+    int fu = int'(unit);
+    in.wr_req_valid[fu] = 1'b0;
+    in.wr_req[fu] = random_write_req_t();
+    in.cpl_valid[fu] = 1'b0;
+    in.cpl[fu] = random_complete_t();
+
+    // Withdraw a request that waits too long or by chance
+    if (request != null && (held >= int'(knobs.fu_hold_max) || chance(int'(knobs.fu_withdraw_pct)))) begin
+      request.ready_cycle = cycle + urange(0, 3);
+      waiting.push_back(request);
+      request = null;
+    end
+    if (request == null) begin
+      request = pick();
+      held = 0;
+    end
+    request_on = request != null;
+    if (request_on) begin
+      in.wr_req_valid[fu] = 1'b1;
+      in.wr_req[fu].tag = request.tag;
+      in.wr_req[fu].group = GROUP_W'(request.group);
+      in.wr_req[fu].field = FIELD_W'(request.field);
+    end
+
+    // Completion of the oldest due group
+    foreach (writing[i]) begin
+      avc_fu_job job = writing[i];
+      logic [5:0] flags;
+      if (job.cpl_cycle > cycle || !cpl_allowed(job)) continue;
+      if (job.instr.cpl_order.size() > 0 && job.instr.cpl_flags.size() > 0) begin
+        flags = job.instr.cpl_flags.pop_front();
+      end else begin
+        flags = '0;
+        if (job.instr.flag_fp && chance(30)) flags[5:1] = 5'($urandom());
+        if (job.instr.flag_sat && chance(30)) flags[0] = 1'b1;
+      end
+      in.cpl_valid[fu] = 1'b1;
+      in.cpl[fu].tag = job.tag;
+      in.cpl[fu].group = GROUP_W'(job.group);
+      in.cpl[fu].field = FIELD_W'(job.field);
+      in.cpl[fu].fflags = flags[5:1];
+      in.cpl[fu].vxsat = flags[0];
+      if (job.instr.cpl_order.size() > 0) void'(job.instr.cpl_order.pop_front());
+      writing.delete(i);
+      break;
+    end
+  endfunction
+
+  function void observe(avc_in_t in, avc_out_t out);
+    int fu = int'(unit);
+    if (request_on) begin
+      busy_cycles++;
+      if (out.wr_grant[fu] === 1'b1) begin
+        request.granted = 1'b1;
+        request.cpl_cycle = cycle + 1 + urange(0, int'(knobs.fu_cpl_delay_max));
+        writing.push_back(request);
+        request = null;
+      end else begin
+        stall_cycles++;
+        held++;
+      end
+    end else if (writing.size() > 0) begin
+      busy_cycles++;
+    end
+  endfunction
+
+  function void reset();
+    waiting.delete();
+    writing.delete();
+    request = null;
+    request_on = 1'b0;
+  endfunction
+endclass

@@ -1,0 +1,21 @@
+// Andradite-VCU testbench classes
+
+package avc_tb_pkg;
+  import avc_pkg::*;
+
+  `include "avc_tb_types.svh"
+  `include "avc_instr.svh"
+  `include "avc_knobs.svh"
+  `include "avc_scoreboard.svh"
+  `include "avc_monitor.svh"
+  `include "avc_ref_model.svh"
+  `include "avc_scalar_model.svh"
+  `include "avc_fu_model.svh"
+  `include "avc_lsu_model.svh"
+  `include "avc_ce_model.svh"
+  `include "avc_test.svh"
+  `include "avc_env.svh"
+  `include "avc_tests.svh"
+  `include "avc_directed_tests.svh"
+
+endpackage
