@@ -21,6 +21,7 @@ ASAP7_SEQ_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ
 CELL_STUBS := $(BUILD)/cells/$(ICG_CELL).v
 
 include tools/tools.mk
+include $(wildcard syn/syn.mk model/model.mk)
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/lint_waivers.vlt)
 SLANG_LINT = slang --top $(TOP) -Wextra -Werror

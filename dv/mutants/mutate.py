@@ -248,11 +248,30 @@ def apply(row, root, folder):
     return None
 
 
+# Prove a mutant equal to the design with Yosys' equivalence engine
+def prove(row, root, folder):
+    module = Path(row["file"]).stem
+    sources = lambda tree: " ".join(str(tree / "rtl" / name) for name in
+                                    ("avc_pkg.sv", "avc_clock_gate.sv", Path(row["file"]).name))
+    steps = []
+    for name, tree in (("gold", root), ("gate", folder)):
+        steps += [f"read_slang --top {module} {sources(tree)}", f"hierarchy -top {module}",
+                  "proc", "memory", "flatten", "opt_clean", f"rename {module} {name}", f"design -stash {name}"]
+    steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
+              "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
+    with open(folder / "run.log", "w") as log:
+        result = subprocess.run(["yosys", "-q", "-p", "; ".join(steps)], stdout=log, stderr=subprocess.STDOUT)
+    return "proved equivalent" if result.returncode == 0 else "proof failed"
+
+
 def run_one(row, root, build):
     folder = build / row["id"]
     start = time.time()
     verdict = apply(row, root, folder)
-    if not verdict:
+    if not verdict and "proved equivalent" in row["note"]:
+        verdict = prove(row, root, folder)
+    elif not verdict:
         env = dict(os.environ, ROOT=str(folder), TEST_OUT=str(folder / "test"), JOBS="1", STOP_ON_FAIL="1")
         subprocess.run([str(folder / "dv/run_tests.sh")] + row["test"].split(","), env=env,
                        stdout=open(folder / "run.log", "w"), stderr=subprocess.STDOUT)
@@ -297,21 +316,22 @@ def run(args, root, build):
 
     # Tally and record
     waived = [row for row, verdict in zip(rows, verdicts)
-              if verdict == "survived" and re.search(r"waived|equivalent", row["note"])]
+              if verdict == "survived" and "waived" in row["note"]]
     bad = [(row, verdict) for row, verdict in zip(rows, verdicts)
-           if not verdict.startswith("killed") and row not in waived]
+           if not verdict.startswith(("killed", "proved equivalent")) and row not in waived]
     (build / "results.tsv").write_text("".join(f"{row['id']}\t{verdict}\n" for row, verdict in zip(rows, verdicts)))
     if args.record:
         everything = read_table(table)
         for row in everything:
             for done, verdict in zip(rows, verdicts):
-                if done["id"] == row["id"] and not re.search(r"waived|equivalent", row["note"]):
+                if done["id"] == row["id"] and not re.search(r"waived|proved equivalent", row["note"]):
                     row["note"] = row["note"].split(",")[0] + ", " + verdict
         write_table(table, everything)
     for row, verdict in bad:
         print(f"not killed: {row['id']} {verdict}, see {build / row['id'] / 'run.log'}")
     killed = sum(verdict.startswith("killed") for verdict in verdicts)
-    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} not killed")
+    proved = sum(verdict == "proved equivalent" for verdict in verdicts)
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(waived)} waived, {len(bad)} not killed")
     if len(waived) > MAX_WAIVED:
         print(f"mutants: {len(waived)} waived survivors, at most {MAX_WAIVED} allowed")
         return 1
