@@ -26,7 +26,7 @@ Plan review
        every fractional-LMUL load hits this.
      - High
      - Group g of a load is granted once min((g+1)*E, evl) <= F.
-     - TBD
+     - ``dir_short_tail``, ``random_short_vl``
    * - R2
      - An interrupt behind a resolved LMUL=8 vadd does not stop its grants,
        a partly granted load chosen as the interrupt point hangs, and a
@@ -44,7 +44,7 @@ Plan review
      - High
      - A consumer is live only when its producer is valid and neither retiring
        nor killed in the dispatch cycle.
-     - TBD
+     - ``dir_chain_retire``
    * - R4
      - A trim, flush or interrupt accept decided in the cycle of a dispatch
        misses the new entry, which then runs with the old vl.
@@ -65,20 +65,20 @@ Plan review
      - High
      - An entry is cleared when every element in [vstart, evl) has cleared,
        which holds at dispatch when vstart >= evl.
-     - TBD
+     - ``dir_resume_vstart``
    * - R7
      - vl8re8.v with vl = 0 was sized by vl, had no groups and retired at once.
        vlm.v with vl = 256 touches 32 bytes, so its frontier never reached 256.
      - High
      - Dispatch supplies evl, and every element and group rule uses it.
-     - TBD
+     - ``dir_whole_mask``
    * - R8
      - vlseg2e8 writes two registers but was tracked as one group, so it
        retired early, and a fault at segment 40 could not be expressed as one
        prefix.
      - High
      - A segment access tracks nf*EMUL groups, numbered element-group-major.
-     - TBD
+     - ``dir_segment`` (faults mid-group not built yet)
    * - R9
      - A full table whose head load faults at element 200 cannot be empty 16
        cycles after the trap report while its lower groups wait on L2.
@@ -100,7 +100,7 @@ Plan review
      - The cleared bit is computed in the bitmap stage, grants follow within
        two cycles, a slot retiring in a cycle counts as free, and the head
        retires in the cycle after its last report is registered.
-     - TBD; the stall figure is not measured yet
+     - ``dir_grant_latency``; the stall figure is not measured yet
    * - R12
      - Derived and port registers updated every cycle left about 10.6% of the
        flops enabled at idle.
@@ -137,7 +137,7 @@ A second reading of the plan and the requirements found the cases below.
      - High
      - evl = NREG*VLEN/SEW for whole-register moves, and the scalar-result
        instructions take one group whatever vl is (``GRP_SCALAR``).
-     - TBD
+     - ``dir_moves``
    * - S3
      - A load with a settled fault at element 40 was interrupted with vstart
        64, so elements 40 to 63 were never loaded and the fault was lost.
@@ -151,7 +151,7 @@ A second reading of the plan and the requirements found the cases below.
      - High
      - A store retires only once its release limit has reached its stop
        point.
-     - TBD
+     - ``dir_store_release``
    * - S5
      - With a reduction as the youngest written entry, the interrupt was
        accepted at the next entry, which a mispredicted branch then flushed.
