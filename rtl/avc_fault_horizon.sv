@@ -1,6 +1,15 @@
 // Fault horizon
 
 module avc_fault_horizon
+  import avc_pkg::VL_W;
+  import avc_pkg::VSTART_W;
+  import avc_pkg::CAUSE_W;
+  import avc_pkg::TVAL_W;
+  import avc_pkg::MEM_FOF;
+  import avc_pkg::ANS_NONE;
+  import avc_pkg::ANS_TRAP;
+  import avc_pkg::ANS_TRIM;
+  import avc_pkg::answer_kind_e;
   import avc_pkg::vcu_tag_t;
   import avc_pkg::scalar_tag_t;
   import avc_pkg::entry_t;
@@ -8,7 +17,7 @@ module avc_fault_horizon
 #(
     parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
     // verilator lint_off UNUSEDPARAM
-    // Group and element sizes are used by the trap answers, which are not built yet.
+    // Group and element sizes are not used here, and stay for the common unit parameter set.
     parameter int VLEN = avc_pkg::VLEN,
     parameter int MAX_GROUPS = avc_pkg::MAX_GROUPS,
     parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS
@@ -16,29 +25,45 @@ module avc_fault_horizon
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // No clock gate is placed here yet.
     input logic i_test_en,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Allocation
     input logic     i_alloc,
     input vcu_tag_t i_alloc_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only evl is read, to start the stop point.
+    input entry_t   i_alloc_entry,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Table state
     input logic [NUM_ENTRIES-1:0] i_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the scalar tag is read.
+    // Only the scalar tag, memory mode and vl are read.
     input entry_t i_entry[NUM_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
     input vcu_tag_t i_head,
     input logic [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic i_reserved_valid,
+    input vcu_tag_t i_reserved_tag,
 
     // Translation state
     input logic [NUM_ENTRIES-1:0] i_cleared,
+    input logic [NUM_ENTRIES-1:0] i_settled,
+    input logic [VL_W-1:0] i_fault_elem[NUM_ENTRIES],
+    input logic [CAUSE_W-1:0] i_fault_cause[NUM_ENTRIES],
+    input logic [TVAL_W-1:0] i_fault_tval[NUM_ENTRIES],
+
+    // Decision for the squash unit
+    output logic     o_decide_valid,
+    output vcu_tag_t o_decide_tag,
+
+    // Entry state
+    output logic [NUM_ENTRIES-1:0] o_answered,
+    output logic [NUM_ENTRIES-1:0] o_decided,
+    output answer_kind_e o_decided_kind[NUM_ENTRIES],
+    output logic [VL_W-1:0] o_stop[NUM_ENTRIES],
 
     // Answers
-    output logic [NUM_ENTRIES-1:0] o_answered,
     output logic o_ans_valid,
     output scalar_tag_t o_ans_stag,
     output logic o_ans_event_valid,
@@ -71,9 +96,18 @@ module avc_fault_horizon
     return through;
   endfunction
 
+  // Entry decode
   logic [NUM_ENTRIES-1:0] alloc_hit;
+  logic [NUM_ENTRIES-1:0] head_hit;
+  logic [NUM_ENTRIES-1:0] reserved_hit;
+  logic [NUM_ENTRIES-1:0] table_valid;
+  logic [NUM_ENTRIES-1:0] trim;
+
+  // Answer prefix
   logic [NUM_ENTRIES-1:0] ready;
-  logic [NUM_ENTRIES-1:0] answered_nxt;
+  logic [NUM_ENTRIES-1:0] prefix;
+  logic [NUM_ENTRIES-1:0] older_ready;
+  logic [NUM_ENTRIES-1:0] kept;
   logic [NUM_ENTRIES-1:0] newly_answered;
   logic [NUM_ENTRIES-1:0] youngest;
   scalar_tag_t horizon_nxt;
@@ -81,46 +115,150 @@ module avc_fault_horizon
   logic ans_valid_r;
   scalar_tag_t ans_stag_r;
 
-  // Extend the answered prefix from the head
-  // An entry killed in this cycle stops the prefix, so the horizon never
-  // names a removed instruction.
+  // Decision
+  logic [NUM_ENTRIES-1:0] candidate;
+  logic [NUM_ENTRIES-1:0] decide_hit;
+  logic decide_valid;
+  vcu_tag_t decide_tag;
+  logic decide_killed;
+  answer_t event_nxt;
+  logic [NUM_ENTRIES-1:0] decided_r;
+  logic [NUM_ENTRIES-1:0] stop_enable;
+  logic event_valid_r;
+  answer_t event_r;
+
+  // Decode the entries
+  // The reserved entry has left the table and is answered already, so it is
+  // kept out of the age order, where its slot would read as the youngest.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       alloc_hit[e] = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
+      head_hit[e] = i_head == vcu_tag_t'(e);
+      reserved_hit[e] = i_reserved_valid && (i_reserved_tag == vcu_tag_t'(e));
+      trim[e] = (i_entry[e].mem_mode == MEM_FOF) && (i_fault_elem[e] != '0);
     end
-    ready = i_valid & ~i_kill_mask & (answered_r | i_cleared);
-    answered_nxt = all_through(ready, i_head);
-    newly_answered = answered_nxt & ~answered_r;
+    table_valid = i_valid & ~reserved_hit;
+  end
+
+  // Extend the answered prefix from the head
+  // The prefix is built without the kill mask, because the kill depends on
+  // this cycle's decision. A kill is a suffix in age order, so masking it
+  // afterwards still leaves a prefix, and the horizon never names a removed
+  // instruction.
+  always_comb begin
+    ready  = table_valid & (answered_r | i_cleared);
+    prefix = all_through(ready, i_head);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      older_ready[e] = head_hit[e] || prefix[(e+NUM_ENTRIES-1)%NUM_ENTRIES];
+    end
+    kept = prefix & ~i_kill_mask;
+    newly_answered = kept & ~answered_r;
   end
 
   // Find the youngest answered entry
   always_comb begin
     horizon_nxt = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      youngest[e] = answered_nxt[e] && (!answered_nxt[(e+1)%NUM_ENTRIES] ||
-          (i_head == vcu_tag_t'((e + 1) % NUM_ENTRIES)));
-      if (youngest[e]) horizon_nxt = i_entry[e].stag;
+      youngest[e] = kept[e] && (!kept[(e+1)%NUM_ENTRIES] || head_hit[(e+1)%NUM_ENTRIES]);
+      horizon_nxt = horizon_nxt | ({$bits(scalar_tag_t) {youngest[e]}} & i_entry[e].stag);
     end
   end
 
-  // Update the answered bits
-  // A bit is set once and cleared only by a new dispatch into its slot, so it
-  // survives retirement of older entries and kills of younger ones.
+  // Decide the oldest unanswered entry when its fault has settled
+  // Every candidate blocks the prefix, so at most one has only answered or
+  // cleared entries before it.
+  always_comb begin
+    candidate = table_valid & i_settled & ~i_cleared & ~answered_r;
+    decide_hit = candidate & older_ready;
+    decide_valid = |decide_hit;
+    decide_tag = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      decide_tag = decide_tag | ({$bits(vcu_tag_t) {decide_hit[e]}} & vcu_tag_t'(e));
+    end
+    decide_killed = |(decide_hit & i_kill_mask);
+  end
+
+  assign o_decide_valid = decide_valid;
+  assign o_decide_tag   = decide_tag;
+
+  // Select the event fields
+  always_comb begin
+    logic is_trim;
+    logic [VL_W-1:0] fault_elem;
+    logic [CAUSE_W-1:0] cause;
+    logic [TVAL_W-1:0] tval;
+    logic [VL_W-1:0] vl;
+    scalar_tag_t stag;
+
+    is_trim = 1'b0;
+    fault_elem = '0;
+    cause = '0;
+    tval = '0;
+    vl = '0;
+    stag = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      is_trim = is_trim | (decide_hit[e] & trim[e]);
+      fault_elem = fault_elem | ({VL_W{decide_hit[e]}} & i_fault_elem[e]);
+      cause = cause | ({CAUSE_W{decide_hit[e]}} & i_fault_cause[e]);
+      tval = tval | ({TVAL_W{decide_hit[e]}} & i_fault_tval[e]);
+      vl = vl | ({VL_W{decide_hit[e]}} & i_entry[e].vl);
+      stag = stag | ({$bits(scalar_tag_t) {decide_hit[e]}} & i_entry[e].stag);
+    end
+
+    event_nxt.kind = is_trim ? ANS_TRIM : ANS_TRAP;
+    event_nxt.stag = stag;
+    event_nxt.tag = decide_tag;
+    event_nxt.cause = is_trim ? '0 : cause;
+    event_nxt.tval = is_trim ? '0 : tval;
+    event_nxt.vstart = is_trim ? '0 : fault_elem[VSTART_W-1:0];
+    event_nxt.vl = is_trim ? fault_elem : vl;
+  end
+
+  // Update the answered and decided bits
+  // Both are cleared by a kill, so a decision suppressed by an older flush
+  // leaves no trace, and by a new dispatch into the slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       answered_r <= '0;
+      decided_r  <= '0;
     end else begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (alloc_hit[e]) begin
-          answered_r[e] <= 1'b0;
-        end else if (newly_answered[e]) begin
-          answered_r[e] <= 1'b1;
-        end
-      end
+      answered_r <= (answered_r | prefix | decide_hit) & ~i_kill_mask & ~alloc_hit;
+      decided_r  <= (decided_r | decide_hit) & ~i_kill_mask & ~alloc_hit;
     end
   end
 
-  assign o_answered = answered_r;
+  assign o_answered  = answered_r;
+  assign o_decided   = decided_r;
+
+  // Store the stop point and the decision kind
+  // The stop starts at evl and drops to f at the decision.
+  assign stop_enable = alloc_hit | decide_hit;
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_stop
+    logic gclk;
+    logic [VL_W-1:0] stop;
+    logic stop_trim;
+
+    avc_clock_gate u_stop_gate (
+        .i_clk    (i_clk),
+        .i_enable (stop_enable[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      if (alloc_hit[e]) begin
+        stop <= i_alloc_entry.evl;
+        stop_trim <= 1'b0;
+      end else begin
+        stop <= i_fault_elem[e];
+        stop_trim <= trim[e];
+      end
+    end
+
+    assign o_stop[e] = stop;
+    assign o_decided_kind[e] = !decided_r[e] ? ANS_NONE : stop_trim ? ANS_TRIM : ANS_TRAP;
+  end
 
   // Register the horizon when it moves
   always_ff @(posedge i_clk) begin
@@ -136,25 +274,52 @@ module avc_fault_horizon
   end
 
   assign o_ans_valid = ans_valid_r;
-  assign o_ans_stag = ans_stag_r;
-  assign o_ans_event_valid = 1'b0;
-  assign o_ans_event = '0;
+  assign o_ans_stag  = ans_stag_r;
+
+  // Register the event
+  // The fields load on every decision and the valid bit drops a suppressed one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_valid_r <= 1'b0;
+    end else begin
+      event_valid_r <= decide_valid && !decide_killed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide_valid) event_r <= event_nxt;
+  end
+
+  assign o_ans_event_valid = event_valid_r;
+  assign o_ans_event = event_r;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [NUM_ENTRIES-1:0] head_hit;
+  logic [NUM_ENTRIES-1:0] oldest_open;
 
+  // Find the oldest unanswered table entry by a walk from the head
   always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      head_hit[e] = i_head == vcu_tag_t'(e);
+    logic found;
+    found = 1'b0;
+    oldest_open = '0;
+    for (int step = 0; step < NUM_ENTRIES; step++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if ((int'(i_head) + step) % NUM_ENTRIES == e && !found && table_valid[e] && !answered_r[e] &&
+            !i_cleared[e]) begin
+          oldest_open[e] = 1'b1;
+          found = 1'b1;
+        end
+      end
     end
   end
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_answered, o_ans_valid}
+      {o_answered, o_decided, o_ans_valid, o_ans_event_valid, o_decide_valid}
   ) && (!o_ans_valid || !$isunknown(
       o_ans_stag
+  )) && (!o_ans_event_valid || !$isunknown(
+      o_ans_event
   )));
 
   a_one_youngest :
@@ -164,13 +329,52 @@ module avc_fault_horizon
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |newly_answered |-> $onehot(youngest));
 
   a_answered_valid_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(newly_answered & ~i_valid)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(newly_answered & ~table_valid)));
 
   a_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |answered_nxt |-> |(answered_nxt & head_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |kept |-> |(kept & head_hit));
 
   a_answered_needs_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(newly_answered & ~i_cleared)));
+
+  a_one_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(decide_hit));
+
+  a_decide_oldest_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid |-> decide_hit == oldest_open);
+
+  a_horizon_stops_before_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(decide_hit & prefix)));
+
+  a_event_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid |->
+      !(|(decide_hit & (answered_r | decided_r))));
+
+  a_decided_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(decided_r & ~answered_r)));
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_assert
+    a_event_marks_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_event_valid &&
+        o_ans_event.tag == vcu_tag_t'(e) |-> o_decided[e] && o_answered[e]);
+
+    a_event_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_event_valid &&
+        o_ans_event.tag == vcu_tag_t'(e) |->
+        (o_ans_event.kind == ANS_TRAP && o_ans_event.vl == i_entry[e].vl &&
+         VL_W'(o_ans_event.vstart) == o_stop[e] && o_decided_kind[e] == ANS_TRAP) ||
+        (o_ans_event.kind == ANS_TRIM && o_ans_event.vstart == '0 && o_ans_event.vl != '0 &&
+         o_ans_event.vl == o_stop[e] && o_decided_kind[e] == ANS_TRIM));
+
+    a_stop_within_evl :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |-> o_stop[e] <= i_entry[e].evl);
+
+    a_stop_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && decided_r[e] && !alloc_hit[e]
+        |=> $stable(
+        gen_stop[e].stop
+    ));
+  end
 `endif
 
 endmodule

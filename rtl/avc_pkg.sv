@@ -169,6 +169,7 @@ package avc_pkg;
   typedef struct packed {
     answer_kind_e kind;
     scalar_tag_t stag;
+    vcu_tag_t tag;
     logic [CAUSE_W-1:0] cause;
     logic [TVAL_W-1:0] tval;
     logic [VSTART_W-1:0] vstart;

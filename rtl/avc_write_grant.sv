@@ -22,16 +22,13 @@ module avc_write_grant
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // No clock gate is placed here.
     input logic i_test_en,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Allocation
     input logic     i_alloc,
     input vcu_tag_t i_alloc_tag,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the op class, vstart and evl are read.
+    // Only vstart is read.
     input entry_t   i_alloc_entry,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -39,7 +36,7 @@ module avc_write_grant
     input logic [NUM_ENTRIES-1:0] i_valid,
     input logic [NUM_ENTRIES-1:0] i_resolved,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the op class, segment fields, EEW, evl and element groups are read.
+    // Only the op class, segment fields, EEW and group masks are read.
     input entry_t i_entry[NUM_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
     input vcu_tag_t i_head,
@@ -54,11 +51,22 @@ module avc_write_grant
     input logic [NUM_ENTRIES-1:0] i_cleared,
     input logic [VL_W-1:0] i_frontier[NUM_ENTRIES],
 
+    // Stop points and the reserved slot
+    input logic [NUM_ENTRIES-1:0] i_decided,
+    input logic [VL_W-1:0] i_stop[NUM_ENTRIES],
+    input logic i_reserved_valid,
+    input vcu_tag_t i_reserved_tag,
+
     // Write requests
     input logic [NUM_FUS-1:0] i_wr_req_valid,
     input write_req_t i_wr_req[NUM_FUS],
     output logic [NUM_FUS-1:0] o_wr_grant,
     output logic [VL_W-1:0] o_wr_elem_limit[NUM_FUS],
+
+    // Groups each entry must complete
+    output logic [MAX_GROUPS-1:0] o_granted_groups[NUM_ENTRIES],
+    output logic [MAX_GROUPS-1:0] o_keep_groups[NUM_ENTRIES],
+    output logic [MAX_GROUPS-1:0] o_owed_groups[NUM_ENTRIES],
 
     // Store release
     output logic o_rel_valid,
@@ -73,6 +81,7 @@ module avc_write_grant
   localparam int GROUP_INDEX_W = $clog2(MAX_GROUPS);
   localparam int FIELDS = 2 ** FIELD_W;
   localparam int GROUP_BYTES_LOG2 = $clog2(VLEN / 8);
+  localparam int FLAT_W = 2 * FIELD_W;
 
   // Find the entries with no blocking entry between the head and themselves
   // Linear prefix ORs over the entries at or above the head and over all
@@ -107,10 +116,14 @@ module avc_write_grant
   // Per-entry state
   logic [NUM_ENTRIES-1:0] mem;
   logic [NUM_ENTRIES-1:0] store;
+  logic [NUM_ENTRIES-1:0] alloc_hit;
+  logic [NUM_ENTRIES-1:0] reserved_hit;
   logic [NUM_ENTRIES-1:0] mem_blocking;
   logic [NUM_ENTRIES-1:0] older_cleared;
   logic [NUM_ENTRIES-1:0] write_enable;
   logic [MAX_GROUPS-1:0] load_ready[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] below_stop[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] keep_elem_groups[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] store_ok[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] arith_ok[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] load_ok[NUM_ENTRIES];
@@ -119,15 +132,25 @@ module avc_write_grant
   // Request checks
   logic [NUM_FUS-1:0] req_free;
   logic [NUM_FUS-1:0] req_outside;
+  logic [MAX_GROUPS-1:0] req_flat[NUM_FUS];
   logic err_free_r;
   logic err_range_r;
+
+  // Granted groups
+  logic [NUM_FUS-1:0] grant_valid_r;
+  vcu_tag_t grant_tag_r[NUM_FUS];
+  logic [MAX_GROUPS-1:0] grant_flat_r[NUM_FUS];
+  logic [MAX_GROUPS-1:0] granted_last[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] granted_enable;
+  logic [MAX_GROUPS-1:0] granted_r[NUM_ENTRIES];
 
   // Store release
   logic [NUM_ENTRIES-1:0] release_blocking;
   logic [NUM_ENTRIES-1:0] release_older_done;
   logic [NUM_ENTRIES-1:0] release_pick;
+  logic [VL_W-1:0] release_target[NUM_ENTRIES];
   logic [VL_W-1:0] release_limit_r[NUM_ENTRIES];
-  logic [NUM_ENTRIES-1:0] release_done_r;
+  logic [NUM_ENTRIES-1:0] release_done;
   release_t release_nxt;
   logic rel_valid_r;
   release_t rel_r;
@@ -138,18 +161,23 @@ module avc_write_grant
       int shift;
       logic [VL_W-1:0] full_groups;
 
+      alloc_hit[e] = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
+      reserved_hit[e] = i_reserved_valid && (i_reserved_tag == vcu_tag_t'(e));
       mem[e] = (i_entry[e].op_class == FU_LOAD) || (i_entry[e].op_class == FU_STORE);
       store[e] = i_entry[e].op_class == FU_STORE;
-      mem_blocking[e] = i_valid[e] && mem[e] && !i_cleared[e];
+      mem_blocking[e] = i_valid[e] && mem[e] && !i_cleared[e] && !reserved_hit[e];
 
-      // A load group is ready when min((g + 1) * E, evl) <= F, that is when g
-      // is below F / E or F has reached evl.
+      // A load group is ready when min((g + 1) * E, stop) <= F, that is when g
+      // is below F / E or F has reached the stop. The stop is evl until a
+      // decision, so a cleared load has all its groups.
       shift = GROUP_BYTES_LOG2 - int'(i_entry[e].eew);
       if (shift < 0) shift = 0;
       full_groups = i_frontier[e] >> shift;
       for (int g = 0; g < MAX_GROUPS; g++) begin
-        load_ready[e][g] = (full_groups > VL_W'(g)) || (i_frontier[e] >= i_entry[e].evl);
+        load_ready[e][g] = (full_groups > VL_W'(g)) || (i_frontier[e] >= i_stop[e]);
+        below_stop[e][g] = (VL_W'(g) << shift) < i_stop[e];
       end
+      keep_elem_groups[e] = i_decided[e] ? below_stop[e] : '1;
 
       for (int f = 0; f < FIELDS; f++) begin
         field_ok[e][f] = FIELD_W'(f) <= i_entry[e].nf_m1;
@@ -158,13 +186,20 @@ module avc_write_grant
   end
 
   // Find the write-enabled entries
+  // The reserved entry is older than every table entry although the head has
+  // moved past it, so it is taken out of the age order. It is write-enabled
+  // on its own, and while it is held no table entry is granted anything, not
+  // even by the store unit.
   always_comb begin
-    older_cleared = none_older(mem_blocking, i_head);
-    write_enable  = i_valid & i_resolved & older_cleared;
+    older_cleared = reserved_hit |
+        (none_older(mem_blocking, i_head) & ~{NUM_ENTRIES{i_reserved_valid}});
+    write_enable = i_valid & i_resolved & older_cleared;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      store_ok[e] = i_valid[e] ? i_entry[e].elem_group_mask[MAX_GROUPS-1:0] : '0;
-      arith_ok[e] = write_enable[e] ? i_entry[e].elem_group_mask[MAX_GROUPS-1:0] : '0;
-      load_ok[e]  = arith_ok[e] & load_ready[e];
+      logic [MAX_GROUPS-1:0] groups;
+      groups = i_entry[e].elem_group_mask[MAX_GROUPS-1:0] & keep_elem_groups[e];
+      store_ok[e] = (i_valid[e] && (!i_reserved_valid || reserved_hit[e])) ? groups : '0;
+      arith_ok[e] = write_enable[e] ? groups : '0;
+      load_ok[e] = arith_ok[e] & load_ready[e];
     end
   end
 
@@ -174,13 +209,16 @@ module avc_write_grant
       logic [MAX_GROUPS-1:0] group_ok;
       logic [MAX_GROUPS-1:0] group_in;
       logic [FIELDS-1:0] fields;
+      logic [FIELD_W-1:0] nf_m1;
       logic entry_valid;
       logic group_exists;
       logic [GROUP_INDEX_W-1:0] group;
+      logic [FLAT_W-1:0] flat;
 
       group_ok = '0;
       group_in = '0;
       fields = '0;
+      nf_m1 = '0;
       entry_valid = 1'b0;
       o_wr_elem_limit[f] = '0;
       // Select with a one-hot AND-OR, which keeps the tag to grant path short
@@ -196,8 +234,9 @@ module avc_write_grant
         end
         group_in = group_in | ({MAX_GROUPS{hit}} & i_entry[e].elem_group_mask[MAX_GROUPS-1:0]);
         fields = fields | ({FIELDS{hit}} & field_ok[e]);
+        nf_m1 = nf_m1 | ({FIELD_W{hit}} & i_entry[e].nf_m1);
         entry_valid = entry_valid | (hit & i_valid[e]);
-        o_wr_elem_limit[f] = o_wr_elem_limit[f] | ({VL_W{hit}} & i_entry[e].evl);
+        o_wr_elem_limit[f] = o_wr_elem_limit[f] | ({VL_W{hit}} & i_stop[e]);
       end
 
       // Group numbers past MAX_GROUPS exist only in the reduced build
@@ -208,6 +247,13 @@ module avc_write_grant
       req_free[f] = i_wr_req_valid[f] && !entry_valid;
       req_outside[f] = i_wr_req_valid[f] && entry_valid &&
           !(group_exists && group_in[group] && fields[i_wr_req[f].field]);
+
+      // Number the group as g * nf + field
+      flat = FLAT_W'(i_wr_req[f].group * nf_m1) + FLAT_W'(i_wr_req[f].group) +
+          FLAT_W'(i_wr_req[f].field);
+      for (int g = 0; g < MAX_GROUPS; g++) begin
+        req_flat[f][g] = flat == FLAT_W'(g);
+      end
     end
   end
 
@@ -225,53 +271,118 @@ module avc_write_grant
   assign o_err_free  = err_free_r;
   assign o_err_range = err_range_r;
 
+  // Register the grants
+  // The bank is written one cycle later to keep the request path short, and
+  // the registered grants are merged into the outputs meanwhile.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_valid_r <= '0;
+    end else begin
+      grant_valid_r <= o_wr_grant;
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FUS; f++) begin : gen_grant
+    always_ff @(posedge i_clk) begin
+      if (o_wr_grant[f]) begin
+        grant_tag_r[f]  <= i_wr_req[f].tag;
+        grant_flat_r[f] <= req_flat[f];
+      end
+    end
+  end
+
+  // Gather last cycle's grants per entry
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      granted_last[e] = '0;
+      for (int f = 0; f < NUM_FUS; f++) begin
+        if (grant_valid_r[f] && (grant_tag_r[f] == vcu_tag_t'(e))) begin
+          granted_last[e] = granted_last[e] | grant_flat_r[f];
+        end
+      end
+    end
+  end
+
+  // Store the granted groups of every entry
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_granted
+    logic gclk;
+    logic [MAX_GROUPS-1:0] groups;
+
+    avc_clock_gate u_granted_gate (
+        .i_clk    (i_clk),
+        .i_enable (granted_enable[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    assign granted_enable[e] = alloc_hit[e] || (granted_last[e] != '0);
+
+    always_ff @(posedge gclk) begin
+      groups <= alloc_hit[e] ? '0 : groups | granted_last[e];
+    end
+
+    assign granted_r[e] = groups;
+  end
+
+  // Build the owed groups
+  // Element group g of a segment access covers flat groups g * nf to
+  // g * nf + nf - 1, so each flat group takes the stop test of g.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic [MAX_GROUPS-1:0] below_flat;
+      below_flat = '0;
+      for (int nf = 1; nf <= FIELDS; nf++) begin
+        if (i_entry[e].nf_m1 == FIELD_W'(nf - 1)) begin
+          for (int g = 0; g < MAX_GROUPS; g++) begin
+            below_flat[g] = below_stop[e][g/nf];
+          end
+        end
+      end
+      o_granted_groups[e] = granted_r[e] | granted_last[e];
+      o_keep_groups[e] = i_entry[e].group_mask[MAX_GROUPS-1:0] & (i_decided[e] ? below_flat : '1);
+      o_owed_groups[e] = o_keep_groups[e] | o_granted_groups[e];
+    end
+  end
+
+  // Find the release target and the stores that have reached the stop
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      release_target[e] = (i_frontier[e] < i_stop[e]) ? i_frontier[e] : i_stop[e];
+      release_done[e]   = !(i_valid[e] && store[e]) || (release_limit_r[e] >= i_stop[e]);
+    end
+  end
+
   // Pick the store to release
   // Stores release in age order, so an older store that has not released
   // every element blocks the younger ones like an uncleared memory entry.
   // At most one store can then be picked.
   always_comb begin
-    release_blocking = mem_blocking | (i_valid & store & ~release_done_r);
-    release_older_done = none_older(release_blocking, i_head);
+    release_blocking = mem_blocking | (i_valid & store & ~release_done & ~reserved_hit);
+    release_older_done = reserved_hit |
+        (none_older(release_blocking, i_head) & ~{NUM_ENTRIES{i_reserved_valid}});
     release_nxt = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      release_pick[e] = i_valid[e] && store[e] && i_resolved[e] && !release_done_r[e] &&
-          release_older_done[e] && (i_frontier[e] > release_limit_r[e]) && !i_kill_mask[e];
+      release_pick[e] = i_valid[e] && store[e] && i_resolved[e] && !release_done[e] &&
+          release_older_done[e] && (release_target[e] > release_limit_r[e]) && !i_kill_mask[e];
       if (release_pick[e]) begin
         release_nxt.tag   = vcu_tag_t'(e);
-        release_nxt.limit = i_frontier[e];
+        release_nxt.limit = release_target[e];
       end
     end
   end
 
   // Track the release limit of every store
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_release
-    logic alloc_hit;
-    logic [VL_W-1:0] alloc_vstart;
-
-    assign alloc_hit = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
-    assign alloc_vstart = VL_W'(i_alloc_entry.vstart);
-
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        release_done_r[e] <= 1'b1;
-      end else if (alloc_hit) begin
-        release_done_r[e] <= (i_alloc_entry.op_class != FU_STORE) ||
-            (alloc_vstart >= i_alloc_entry.evl);
+      if (alloc_hit[e]) begin
+        release_limit_r[e] <= VL_W'(i_alloc_entry.vstart);
       end else if (release_pick[e]) begin
-        release_done_r[e] <= i_frontier[e] >= i_entry[e].evl;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (alloc_hit) begin
-        release_limit_r[e] <= alloc_vstart;
-      end else if (release_pick[e]) begin
-        release_limit_r[e] <= i_frontier[e];
+        release_limit_r[e] <= release_target[e];
       end
     end
   end
 
-  assign o_release_done = release_done_r;
+  assign o_release_done = release_done;
 
   // Register the release update
   always_ff @(posedge i_clk) begin
@@ -291,11 +402,20 @@ module avc_write_grant
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [NUM_ENTRIES-1:0] head_hit;
+  localparam int ENTRY_W = $clog2(NUM_ENTRIES);
 
+  logic [NUM_ENTRIES-1:0] head_hit;
+  logic [NUM_ENTRIES-1:0] retire_hit;
+  logic [ENTRY_W-1:0] req_entry[NUM_FUS];
+
+  // The reserved entry retires before any table entry
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       head_hit[e] = i_head == vcu_tag_t'(e);
+    end
+    retire_hit = i_reserved_valid ? reserved_hit : head_hit;
+    for (int f = 0; f < NUM_FUS; f++) begin
+      req_entry[f] = i_wr_req[f].tag[ENTRY_W-1:0];
     end
   end
 
@@ -310,18 +430,44 @@ module avc_write_grant
   )));
 
   a_store_retires_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> |(head_hit & release_done_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> |(retire_hit & release_done));
+
+  a_reserved_blocks_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserved_valid |->
+      !(|(release_pick & ~reserved_hit)));
 
   for (genvar f = 0; f < NUM_FUS; f++) begin : gen_request_assert
     a_grant_valid_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |-> !req_free[f] &&
         !req_outside[f]);
 
+    a_grant_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |->
+        !(|(req_flat[f] & o_granted_groups[req_entry[f]])));
+
+    a_grant_below_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |->
+        !i_decided[req_entry[f]] || below_stop[req_entry[f]][i_wr_req[f].group[GROUP_INDEX_W-1:0]]);
+
+    a_reserved_blocks_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] && i_reserved_valid |->
+        i_wr_req[f].tag == i_reserved_tag);
+
     if (f != int'(FU_STORE)) begin : gen_held
       a_grant_write_enabled :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |->
           |(write_enable & (NUM_ENTRIES'(1) << i_wr_req[f].tag)));
     end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_assert
+    a_release_below_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && store[e] |->
+        release_limit_r[e] <= i_stop[e] || !i_decided[e]);
+
+    a_owed_within_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |->
+        (o_owed_groups[e] & ~i_entry[e].group_mask[MAX_GROUPS-1:0]) == '0);
   end
 
   // Protocol errors from the functional units

@@ -4,6 +4,8 @@ module avc_xlate_track
   import avc_pkg::VL_W;
   import avc_pkg::VSTART_W;
   import avc_pkg::ELEM_W;
+  import avc_pkg::CAUSE_W;
+  import avc_pkg::TVAL_W;
   import avc_pkg::FU_LOAD;
   import avc_pkg::FU_STORE;
   import avc_pkg::vcu_tag_t;
@@ -37,15 +39,19 @@ module avc_xlate_track
     input logic                   i_drain,
 
     // Translation reports
-    input logic [XLATE_PORTS-1:0] i_xlate_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Cause and tval are recorded with the lowest fault, which is not built yet.
-    input xlate_t i_xlate[XLATE_PORTS],
-    // verilator lint_on UNUSEDSIGNAL
+    input logic   [XLATE_PORTS-1:0] i_xlate_valid,
+    input xlate_t                   i_xlate      [XLATE_PORTS],
 
     // Entry state
     output logic [NUM_ENTRIES-1:0] o_cleared,
     output logic [VL_W-1:0] o_frontier[NUM_ENTRIES],
+
+    // Lowest fault
+    output logic [NUM_ENTRIES-1:0] o_fault_valid,
+    output logic [VL_W-1:0] o_fault_elem[NUM_ENTRIES],
+    output logic [CAUSE_W-1:0] o_fault_cause[NUM_ENTRIES],
+    output logic [TVAL_W-1:0] o_fault_tval[NUM_ENTRIES],
+    output logic [NUM_ENTRIES-1:0] o_settled,
 
     // Protocol errors
     output logic o_err_range,
@@ -146,6 +152,8 @@ module avc_xlate_track
   logic [XLATE_PORTS-1:0] rep_fault_r;
   elem_t rep_lo_r[XLATE_PORTS];
   elem_t rep_hi_r[XLATE_PORTS];
+  logic [CAUSE_W-1:0] rep_cause_r[XLATE_PORTS];
+  logic [TVAL_W-1:0] rep_tval_r[XLATE_PORTS];
 
   // Bitmap update
   logic init_r;
@@ -155,6 +163,7 @@ module avc_xlate_track
   logic [ELEMS_W:0] init_evl;
   bitmap_t init_bitmap;
   logic [XLATE_PORTS-1:0] rep_live;
+  logic [NUM_ENTRIES-1:0] rep_entry[XLATE_PORTS];
   logic [NUM_ENTRIES-1:0] rep_hit[XLATE_PORTS];
   bitmap_t rep_mask[XLATE_PORTS];
   logic [NUM_ENTRIES-1:0] bitmap_enable;
@@ -164,9 +173,28 @@ module avc_xlate_track
   logic [NUM_ENTRIES-1:0] cleared_nxt;
   logic [NUM_ENTRIES-1:0] cleared_r;
 
-  // Frontier update
+  // Fault update
+  logic [XLATE_PORTS-1:0] fault_hit;
+  logic [XLATE_PORTS-1:0] fault_lower;
+  logic [XLATE_PORTS-1:0] fault_win;
+  logic [XLATE_PORTS-1:0] cur_fault_valid;
+  elem_t cur_fault_elem[XLATE_PORTS];
+  logic [XLATE_PORTS-1:0] new_fault_valid;
+  elem_t new_fault_elem[XLATE_PORTS];
+  logic [NUM_ENTRIES-1:0] fault_write;
+  logic [NUM_ENTRIES-1:0] fault_from_last;
+  logic [NUM_ENTRIES-1:0] fault_valid_r;
+  elem_t fault_elem_r[NUM_ENTRIES];
+
+  // Frontier and settle update
   logic [XLATE_PORTS-1:0] upd_valid_r;
   vcu_tag_t upd_tag_r[XLATE_PORTS];
+  logic [XLATE_PORTS-1:0] upd_fault_valid_r;
+  elem_t upd_fault_elem_r[XLATE_PORTS];
+  logic [XLATE_PORTS-1:0] upd_settled;
+  logic [NUM_ENTRIES-1:0] settled_enable;
+  logic [NUM_ENTRIES-1:0] settled_nxt;
+  logic [NUM_ENTRIES-1:0] settled_r;
   logic [NUM_ENTRIES-1:0] upd_hit[XLATE_PORTS];
   logic [VL_W-1:0] upd_frontier[XLATE_PORTS];
   logic [NUM_ENTRIES-1:0] frontier_enable;
@@ -280,6 +308,13 @@ module avc_xlate_track
         rep_hi_r[p] <= i_xlate[p].hi[ELEMS_W-1:0];
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (xlate_accept[p] && i_xlate[p].fault) begin
+        rep_cause_r[p] <= i_xlate[p].cause;
+        rep_tval_r[p]  <= i_xlate[p].tval;
+      end
+    end
   end
 
   // Register the bitmap initialization of a memory entry with elements
@@ -317,15 +352,18 @@ module avc_xlate_track
   always_comb begin
     for (int p = 0; p < XLATE_PORTS; p++) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        rep_hit[p][e] = rep_valid_r[p] && !rep_fault_r[p] && (rep_tag_r[p] == vcu_tag_t'(e)) &&
-            i_valid[e] && !alloc_hit[e];
+        rep_entry[p][e] = rep_valid_r[p] && (rep_tag_r[p] == vcu_tag_t'(e)) && i_valid[e] &&
+            !alloc_hit[e];
+        rep_hit[p][e] = rep_entry[p][e] && !rep_fault_r[p];
       end
-      rep_live[p] = |rep_hit[p];
+      rep_live[p] = |rep_entry[p];
       rep_mask[p] = thermo_ge(rep_lo_r[p]) & thermo_le(rep_hi_r[p]);
     end
   end
 
   // Merge reports into the bitmaps
+  // A recorded fault keeps the entry from clearing, even if the load-store
+  // unit wrongly reports the faulting element as cleared.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       bitmap_t merged;
@@ -337,7 +375,7 @@ module avc_xlate_track
       end
       bitmap_nxt[e] = init_hit[e] ? init_bitmap : merged;
       bitmap_enable[e] = init_hit[e] | report_enable[e];
-      cleared_nxt[e] = &merged;
+      cleared_nxt[e] = (&merged) && !fault_valid_r[e] && !fault_write[e];
     end
   end
 
@@ -376,7 +414,98 @@ module avc_xlate_track
 
   assign o_cleared = cleared_r;
 
-  // Register which entries changed their bitmap
+  // Compare each fault report with the recorded fault of its entry
+  // A report below the record wins, and of two winning reports for one entry
+  // the lower one, with port 0 on a tie. A fault for an entry that has
+  // already cleared is dropped, because every element was reported once.
+  always_comb begin
+    logic same_entry;
+    logic last_lower;
+
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      cur_fault_valid[p] = |(rep_entry[p] & fault_valid_r);
+      cur_fault_elem[p]  = '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        cur_fault_elem[p] = cur_fault_elem[p] | ({ELEMS_W{rep_tag_r[p] == vcu_tag_t'(e)}} &
+                                                 fault_elem_r[e]);
+      end
+      fault_hit[p]   = rep_fault_r[p] && rep_live[p] && !(|(rep_entry[p] & cleared_r));
+      fault_lower[p] = fault_hit[p] && (!cur_fault_valid[p] || (rep_lo_r[p] < cur_fault_elem[p]));
+    end
+
+    same_entry = rep_tag_r[0] == rep_tag_r[XLATE_PORTS-1];
+    last_lower = rep_lo_r[XLATE_PORTS-1] < rep_lo_r[0];
+    fault_win  = fault_lower;
+    if (XLATE_PORTS == 2 && same_entry) begin
+      fault_win[0] = fault_lower[0] && !(fault_lower[XLATE_PORTS-1] && last_lower);
+      fault_win[XLATE_PORTS-1] = fault_lower[XLATE_PORTS-1] && !(fault_lower[0] && !last_lower);
+    end
+
+    // Fault record of each reported entry after this cycle
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      new_fault_valid[p] = cur_fault_valid[p];
+      new_fault_elem[p]  = cur_fault_elem[p];
+      for (int q = 0; q < XLATE_PORTS; q++) begin
+        if (fault_win[q] && (q == p || rep_tag_r[q] == rep_tag_r[p])) begin
+          new_fault_valid[p] = 1'b1;
+          new_fault_elem[p]  = rep_lo_r[q];
+        end
+      end
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      fault_write[e] = 1'b0;
+      fault_from_last[e] = 1'b0;
+      for (int p = 0; p < XLATE_PORTS; p++) begin
+        fault_write[e] = fault_write[e] | (fault_win[p] && rep_entry[p][e]);
+      end
+      fault_from_last[e] = fault_win[XLATE_PORTS-1] && rep_entry[XLATE_PORTS-1][e];
+    end
+  end
+
+  // Store the lowest fault of every entry
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_fault
+    logic gclk;
+    elem_t elem;
+    logic [CAUSE_W-1:0] cause;
+    logic [TVAL_W-1:0] tval;
+
+    avc_clock_gate u_fault_gate (
+        .i_clk    (i_clk),
+        .i_enable (fault_write[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      if (fault_from_last[e]) begin
+        elem  <= rep_lo_r[XLATE_PORTS-1];
+        cause <= rep_cause_r[XLATE_PORTS-1];
+        tval  <= rep_tval_r[XLATE_PORTS-1];
+      end else begin
+        elem  <= rep_lo_r[0];
+        cause <= rep_cause_r[0];
+        tval  <= rep_tval_r[0];
+      end
+    end
+
+    assign fault_elem_r[e]  = elem;
+    assign o_fault_elem[e]  = VL_W'(elem);
+    assign o_fault_cause[e] = cause;
+    assign o_fault_tval[e]  = tval;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= '0;
+    end else begin
+      fault_valid_r <= (fault_valid_r | fault_write) & ~alloc_hit;
+    end
+  end
+
+  assign o_fault_valid = fault_valid_r;
+
+  // Register which entries changed their bitmap or fault
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= '0;
@@ -387,13 +516,19 @@ module avc_xlate_track
 
   for (genvar p = 0; p < XLATE_PORTS; p++) begin : gen_update
     always_ff @(posedge i_clk) begin
-      if (rep_live[p]) upd_tag_r[p] <= rep_tag_r[p];
+      if (rep_live[p]) begin
+        upd_tag_r[p] <= rep_tag_r[p];
+        upd_fault_valid_r[p] <= new_fault_valid[p];
+        upd_fault_elem_r[p] <= new_fault_elem[p];
+      end
     end
   end
 
-  // Encode the frontier of each changed entry
+  // Encode the frontier and settle the fault of each changed entry
   // One encoder a port is shared by all entries, because at most that many
-  // bitmaps change in a cycle.
+  // entries change in a cycle. The settle reads the bitmap directly, with the
+  // elements at or above f masked, so it does not wait for the frontier.
+  // Elements below vstart are set in the bitmap from the start.
   always_comb begin
     for (int p = 0; p < XLATE_PORTS; p++) begin
       bitmap_t bits;
@@ -407,8 +542,37 @@ module avc_xlate_track
         evl = evl | ({VL_W{upd_tag_r[p] == vcu_tag_t'(e)}} & evl_r[e]);
       end
       upd_frontier[p] = (&bits) ? evl : VL_W'(lowest_zero(bits));
+      upd_settled[p]  = upd_fault_valid_r[p] && (&(bits | thermo_ge(upd_fault_elem_r[p])));
     end
   end
+
+  // Select the new settled bit of each entry
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      settled_enable[e] = alloc_hit[e];
+      settled_nxt[e] = 1'b0;
+      if (!alloc_hit[e]) begin
+        for (int p = XLATE_PORTS - 1; p >= 0; p--) begin
+          if (upd_hit[p][e]) begin
+            settled_enable[e] = 1'b1;
+            settled_nxt[e] = upd_settled[p];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (settled_enable[e]) settled_r[e] <= settled_nxt[e];
+      end
+    end
+  end
+
+  assign o_settled = settled_r;
 
   // Select the new frontier of each entry
   always_comb begin
@@ -447,8 +611,12 @@ module avc_xlate_track
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_cleared, o_err_range, o_err_free}
+      {o_cleared, o_err_range, o_err_free, o_fault_valid, o_settled}
   ));
+
+  a_one_winner_an_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) XLATE_PORTS != 2 ||
+      !(fault_win[0] && fault_win[XLATE_PORTS-1] && rep_tag_r[0] == rep_tag_r[XLATE_PORTS-1]));
 
   a_update_stages_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(init_hit & report_enable)));
@@ -477,6 +645,35 @@ module avc_xlate_track
 
     a_arith_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && !mem_r[e] |-> o_cleared[e]);
+
+    a_fault_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && o_fault_valid[e] |->
+        !$isunknown(
+        {o_fault_elem[e], o_fault_cause[e]}
+    ));
+
+    a_fault_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && o_fault_valid[e] |->
+        (o_fault_elem[e] >= VL_W'(vstart_r[e])) && (o_fault_elem[e] < evl_r[e]));
+
+    a_fault_only_lowers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_write[e] && fault_valid_r[e] |->
+        (fault_from_last[e] ? rep_lo_r[XLATE_PORTS-1] : rep_lo_r[0]) < fault_elem_r[e]);
+
+    a_cleared_without_fault :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |-> !(o_cleared[e] && o_fault_valid[e]));
+
+    a_settled_needs_fault :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_settled[e] |-> o_fault_valid[e]);
+
+    a_settled_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && o_settled[e] && !alloc_hit[e]
+        |=> !i_valid[e] || o_settled[e]);
+
+    a_settle_sees_record :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_hit[0][e] |->
+        (upd_fault_valid_r[0] == fault_valid_r[e]) &&
+        (!fault_valid_r[e] || upd_fault_elem_r[0] == fault_elem_r[e]));
   end
 
   // Protocol errors from the load-store unit
