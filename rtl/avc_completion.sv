@@ -24,11 +24,14 @@ module avc_completion
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic     [NUM_ENTRIES-1:0] i_valid,
-    input entry_t                     i_entry    [NUM_ENTRIES],
-    input vcu_tag_t                   i_head,
+    input entry_t                     i_entry     [NUM_ENTRIES],
     input logic                       i_retire,
+    input vcu_tag_t                   i_retire_tag,
     input logic     [NUM_ENTRIES-1:0] i_kill_mask,
     input logic                       i_drain,
+
+    input logic [NUM_ENTRIES-1:0] i_decided,
+    input logic [ MAX_GROUPS-1:0] i_owed_groups[NUM_ENTRIES],
 
     input logic      [NUM_FUS-1:0] i_cpl_valid,
     input complete_t               i_cpl      [NUM_FUS],
@@ -42,7 +45,6 @@ module avc_completion
 );
 
   localparam int ENTRY_BITS = $clog2(NUM_ENTRIES);
-  localparam int FLAT_W = 2 * FIELD_W;
 
   typedef logic [ENTRY_BITS-1:0] index_t;
   typedef logic [MAX_GROUPS-1:0] groups_t;
@@ -55,19 +57,32 @@ module avc_completion
     $error("VLEN, MAX_GROUPS or MAX_ELEMS out of range");
   end
 
+  // Decode the flat group g * nf + field of a report
+  // Every segment shape is decoded from the report alone, and the entry's shape only selects
+  // among them, so the multiply stays off the path from the report port.
+  function automatic groups_t flat_decode(logic [GROUP_W-1:0] group, logic [FIELD_W-1:0] field,
+                                          logic [FIELD_W-1:0] nf_m1);
+    groups_t shapes[2**FIELD_W];
+    for (int shape = 0; shape < 2 ** FIELD_W; shape++) begin
+      for (int flat = 0; flat < MAX_GROUPS; flat++) begin
+        shapes[shape][flat] = (int'(group) * (shape + 1) + int'(field)) == flat;
+      end
+    end
+    return shapes[nf_m1];
+  endfunction
+
   groups_t done_r[NUM_ENTRIES];
   logic [NUM_ENTRIES-1:0] live_r;
   logic [NUM_ENTRIES-1:0] live_nxt;
 
   index_t alloc_index;
-  index_t head_index;
+  index_t retire_index;
 
-  assign alloc_index = i_alloc_tag[ENTRY_BITS-1:0];
-  assign head_index  = i_head[ENTRY_BITS-1:0];
+  assign alloc_index  = i_alloc_tag[ENTRY_BITS-1:0];
+  assign retire_index = i_retire_tag[ENTRY_BITS-1:0];
 
   // Check each report against its entry
   index_t report_index[NUM_FUS];
-  logic [FLAT_W-1:0] report_flat[NUM_FUS];
   groups_t report_bit[NUM_FUS];
   logic [NUM_FUS-1:0] report_free;
   logic [NUM_FUS-1:0] report_range;
@@ -85,12 +100,7 @@ module avc_completion
       target_nf_m1 = i_entry[report_index[port]].nf_m1;
       target_mask = i_entry[report_index[port]].group_mask[MAX_GROUPS-1:0];
 
-      report_flat[port] = FLAT_W'(i_cpl[port].group * target_nf_m1) + FLAT_W'(i_cpl[port].group)
-          + FLAT_W'(i_cpl[port].field);
-      report_bit[port] = '0;
-      for (int group = 0; group < MAX_GROUPS; group++) begin
-        report_bit[port][group] = report_flat[port] == FLAT_W'(group);
-      end
+      report_bit[port] = flat_decode(i_cpl[port].group, i_cpl[port].field, target_nf_m1);
 
       in_range = (i_cpl[port].field <= target_nf_m1) && ((report_bit[port] & target_mask) != '0);
 
@@ -163,13 +173,13 @@ module avc_completion
 
   assign alloc_producer = i_alloc_entry.chain_tag[ENTRY_BITS-1:0];
   assign alloc_live = i_alloc_entry.chain_valid && i_valid[alloc_producer]
-      && !(i_retire && (head_index == alloc_producer)) && !i_kill_mask[alloc_producer];
+      && !(i_retire && (retire_index == alloc_producer)) && !i_kill_mask[alloc_producer];
 
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       index_t producer;
       producer = i_entry[entry].chain_tag[ENTRY_BITS-1:0];
-      producer_leaves[entry] = (i_retire && (head_index == producer)) || i_kill_mask[producer];
+      producer_leaves[entry] = (i_retire && (retire_index == producer)) || i_kill_mask[producer];
       if (alloc_onehot[entry]) begin
         live_nxt[entry] = alloc_live;
       end else begin
@@ -213,10 +223,14 @@ module avc_completion
   end
 
   // Drive outputs
+  // A decided entry is finished once its owed groups have completed. Every
+  // other entry waits for all of its groups, whatever the owed set says.
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      groups_t waived;
+      waived = i_decided[entry] ? ~i_owed_groups[entry] : '0;
       o_done_groups[entry] = done_r[entry];
-      o_finished[entry] = i_valid[entry] && (&done_r[entry]);
+      o_finished[entry] = i_valid[entry] && (&(done_r[entry] | waived));
       o_chain_live[entry] = i_valid[entry] && live_r[entry];
       if (!i_valid[entry]) begin
         o_chain_groups[entry] = '0;
@@ -247,7 +261,7 @@ module avc_completion
   end
 
   a_report_not_retiring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> !report_hit[head_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> !report_hit[retire_index]);
 
   logic [NUM_ENTRIES-1:0] live_orphan;
 
@@ -263,11 +277,23 @@ module avc_completion
 
   a_tags_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(i_head) < NUM_ENTRIES && (!i_alloc || 32'(i_alloc_tag) < NUM_ENTRIES));
+      (!i_retire || 32'(i_retire_tag) < NUM_ENTRIES) && (!i_alloc || 32'(i_alloc_tag) < NUM_ENTRIES));
 
   a_alloc_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc |-> !i_valid[alloc_index] || (i_retire && head_index == alloc_index));
+      i_alloc |-> !i_valid[alloc_index] || (i_retire && retire_index == alloc_index));
+
+  logic [NUM_ENTRIES-1:0] owed_outside;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      owed_outside[entry] = i_valid[entry] && i_decided[entry]
+          && ((i_owed_groups[entry] & ~i_entry[entry].group_mask[MAX_GROUPS-1:0]) != '0);
+    end
+  end
+
+  a_owed_inside_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_outside == '0);
 
 `endif
 

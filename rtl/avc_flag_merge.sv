@@ -30,17 +30,21 @@ module avc_flag_merge
     // Table state
     input logic [NUM_ENTRIES-1:0] i_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the scalar tag, segment fields, group mask and flag kinds are read.
+    // Only the scalar tag, segment fields and flag kinds are read.
     input entry_t i_entry[NUM_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
-    input vcu_tag_t i_head,
     input logic [MAX_GROUPS-1:0] i_done_groups[NUM_ENTRIES],
+
+    // Retire candidate and its stop point
+    input vcu_tag_t i_retire_tag,
+    input logic [NUM_ENTRIES-1:0] i_decided,
+    input logic [MAX_GROUPS-1:0] i_keep_groups[NUM_ENTRIES],
 
     // Completion reports
     input logic      [NUM_FUS-1:0] i_cpl_valid,
     input complete_t               i_cpl      [NUM_FUS],
 
-    // Accrued flags of the head
+    // Accrued flags of the retire candidate
     output logic [FFLAGS_W-1:0] o_retire_fflags,
     output logic                o_retire_vxsat,
 
@@ -50,7 +54,6 @@ module avc_flag_merge
     output logic        o_flagq_settled
 );
 
-  localparam int FLAT_W = GROUP_W + FIELD_W;
 
   typedef struct packed {
     logic [FFLAGS_W-1:0] fflags;
@@ -59,14 +62,28 @@ module avc_flag_merge
 
   typedef group_flags_t [MAX_GROUPS-1:0] entry_flags_t;
 
+  // Decode the flat group g * nf + field of a report
+  // Every segment shape is decoded from the report alone, and the entry's shape only selects
+  // among them, so the multiply stays off the path from the report port.
+  function automatic logic [MAX_GROUPS-1:0] flat_decode(
+      logic [GROUP_W-1:0] group, logic [FIELD_W-1:0] field, logic [FIELD_W-1:0] nf_m1);
+    logic [MAX_GROUPS-1:0] shapes[2**FIELD_W];
+    for (int shape = 0; shape < 2 ** FIELD_W; shape++) begin
+      for (int flat = 0; flat < MAX_GROUPS; flat++) begin
+        shapes[shape][flat] = (int'(group) * (shape + 1) + int'(field)) == flat;
+      end
+    end
+    return shapes[nf_m1];
+  endfunction
+
   logic [NUM_ENTRIES-1:0] alloc_hit;
-  logic [NUM_ENTRIES-1:0] head_hit;
+  logic [NUM_ENTRIES-1:0] retire_hit;
 
   logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_tag_hit;
   logic [NUM_FUS-1:0] report_tag_valid;
   logic [NUM_FUS-1:0][FIELD_W-1:0] report_nf_m1;
   logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_done;
-  logic [NUM_FUS-1:0][FLAT_W-1:0] report_flat;
+  logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_flat;
   logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_groups;
   logic [NUM_FUS-1:0] report_repeat;
   logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_hit;
@@ -76,19 +93,19 @@ module avc_flag_merge
   entry_flags_t [NUM_ENTRIES-1:0] bank_nxt;
   entry_flags_t [NUM_ENTRIES-1:0] bank;
 
-  entry_flags_t head_bank;
-  logic [MAX_GROUPS-1:0] head_keep;
-  group_flags_t head_accrued;
+  entry_flags_t retire_bank;
+  logic [MAX_GROUPS-1:0] retire_keep;
+  group_flags_t retire_accrued;
 
   logic [NUM_ENTRIES-1:0] older_producer;
   logic settled_nxt;
   logic settled_r;
 
-  // Decode allocation and head
+  // Decode allocation and the retire candidate
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      alloc_hit[e] = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
-      head_hit[e]  = i_head == vcu_tag_t'(e);
+      alloc_hit[e]  = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
+      retire_hit[e] = i_retire_tag == vcu_tag_t'(e);
     end
   end
 
@@ -111,11 +128,10 @@ module avc_flag_merge
         end
       end
 
-      report_flat[f] = FLAT_W'(i_cpl[f].group) * (FLAT_W'(report_nf_m1[f]) + FLAT_W'(1)) +
-          FLAT_W'(i_cpl[f].field);
+      report_flat[f] = flat_decode(i_cpl[f].group, i_cpl[f].field, report_nf_m1[f]);
 
       for (int g = 0; g < MAX_GROUPS; g++) begin
-        report_groups[f][g] = (report_flat[f] == FLAT_W'(g)) && !report_done[f][g] &&
+        report_groups[f][g] = report_flat[f][g] && !report_done[f][g] &&
             (i_cpl[f].field <= report_nf_m1[f]);
       end
 
@@ -174,27 +190,28 @@ module avc_flag_merge
     assign bank[e] = flags_r;
   end
 
-  // Accrue the head flags
+  // Accrue the flags of the retire candidate
   // The bank already holds every report of the previous cycle, which is the
-  // earliest cycle in which the head can retire after its last report.
+  // earliest cycle in which an entry can retire after its last report. Groups
+  // outside an entry never take a report, so an undecided entry keeps them all.
   always_comb begin
-    head_bank = '0;
-    head_keep = '0;
+    retire_bank = '0;
+    retire_keep = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (head_hit[e]) begin
-        head_bank = bank[e];
-        head_keep = i_entry[e].group_mask[MAX_GROUPS-1:0];
+      if (retire_hit[e]) begin
+        retire_bank = bank[e];
+        retire_keep = i_decided[e] ? i_keep_groups[e] : '1;
       end
     end
 
-    head_accrued = '0;
+    retire_accrued = '0;
     for (int g = 0; g < MAX_GROUPS; g++) begin
-      if (head_keep[g]) head_accrued = head_accrued | head_bank[g];
+      if (retire_keep[g]) retire_accrued = retire_accrued | retire_bank[g];
     end
   end
 
-  assign o_retire_fflags = head_accrued.fflags;
-  assign o_retire_vxsat  = head_accrued.vxsat;
+  assign o_retire_fflags = retire_accrued.fflags;
+  assign o_retire_vxsat  = retire_accrued.vxsat;
 
   // Answer the settled query
   always_comb begin
@@ -235,8 +252,8 @@ module avc_flag_merge
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(report_groups[f]));
   end
 
-  a_head_flags_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_valid & head_hit)) |-> !$isunknown(
+  a_retire_flags_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_valid & retire_hit)) |-> !$isunknown(
       {o_retire_fflags, o_retire_vxsat}
   ));
 `endif

@@ -63,6 +63,8 @@ module avc_intake
   endfunction
 
   // Accept dispatch
+  // In a full table the tail sits on the one slot that can retire, which is
+  // the head or, while it is held, the reserved slot.
   assign o_disp_ready = i_rst_n && !i_drain && (!i_full || i_retire);
   assign o_disp_tag = i_tail;
   assign o_alloc = i_disp_valid && o_disp_ready;
@@ -194,6 +196,9 @@ module avc_intake
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_disp_ready);
+
+  a_drain_holds_dispatch :
+  assert property (@(posedge i_clk) i_drain |-> !o_disp_ready && !o_alloc);
 
   a_alloc_handshake :
   assert property (@(posedge i_clk) o_alloc == (i_disp_valid && o_disp_ready));

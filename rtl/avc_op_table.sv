@@ -20,18 +20,26 @@ module avc_op_table
     input vcu_tag_t i_alloc_tag,
     input entry_t   i_alloc_entry,
 
-    input logic                   i_retire,
-    input logic [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                       i_retire,
+    input vcu_tag_t                   i_retire_tag,
+    input logic     [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                       i_kill_dispatch,
+
+    input logic [NUM_ENTRIES-1:0] i_decided,
+    input logic [NUM_ENTRIES-1:0] i_finished,
+    input logic [NUM_ENTRIES-1:0] i_release_done,
 
     input logic        i_resolve_valid,
     input scalar_tag_t i_resolve_stag,
 
     output logic     [NUM_ENTRIES-1:0] o_valid,
-    output entry_t                     o_entry   [NUM_ENTRIES],
+    output entry_t                     o_entry         [NUM_ENTRIES],
     output vcu_tag_t                   o_head,
     output vcu_tag_t                   o_tail,
     output logic                       o_full,
-    output logic     [NUM_ENTRIES-1:0] o_resolved
+    output logic     [NUM_ENTRIES-1:0] o_resolved,
+    output logic                       o_reserved_valid,
+    output vcu_tag_t                   o_reserved_tag
 );
 
   localparam int ENTRY_BITS = $clog2(NUM_ENTRIES);
@@ -56,23 +64,44 @@ module avc_op_table
   index_t tail_nxt;
   logic full_r;
   logic full_nxt;
+  logic reserved_valid_r;
+  logic reserved_valid_nxt;
+  index_t reserved_r;
   scalar_tag_t horizon_r;
   logic horizon_valid_r;
   entry_t entry_r[NUM_ENTRIES];
 
   // Decode allocate and retire
   index_t alloc_index;
+  index_t retire_index;
   logic [NUM_ENTRIES-1:0] alloc_onehot;
   logic [NUM_ENTRIES-1:0] retire_onehot;
+  logic retire_head;
+  logic retire_reserved;
 
-  assign alloc_index = i_alloc_tag[ENTRY_BITS-1:0];
+  assign alloc_index  = i_alloc_tag[ENTRY_BITS-1:0];
+  assign retire_index = i_retire_tag[ENTRY_BITS-1:0];
 
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       alloc_onehot[entry]  = i_alloc && (alloc_index == index_t'(entry));
-      retire_onehot[entry] = i_retire && (head_r == index_t'(entry));
+      retire_onehot[entry] = i_retire && (retire_index == index_t'(entry));
     end
   end
+
+  assign retire_head = i_retire && (retire_index == head_r);
+  assign retire_reserved = i_retire && reserved_valid_r && (retire_index == reserved_r);
+
+  // Park a decided head that still owes work
+  // The head moves on and the slot stays valid as the reserved slot, which the
+  // tail never reaches while it is held, because the table is then full.
+  logic head_owes;
+  logic park;
+
+  assign head_owes = !(i_finished[head_r] && i_release_done[head_r]);
+  assign park = !reserved_valid_r && valid_r[head_r] && resolved_r[head_r] && i_decided[head_r]
+      && head_owes;
+  assign reserved_valid_nxt = park || (reserved_valid_r && !retire_reserved);
 
   // Store entries at dispatch
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry
@@ -94,8 +123,10 @@ module avc_op_table
   end
 
   // Find the oldest killed slot
-  // The kill mask is a suffix in age order, so its oldest slot is the only killed slot whose
-  // predecessor survives. A mask that covers every slot leaves the table empty at the new head.
+  // The kill mask is a suffix of the table in age order, so its oldest slot is the only killed
+  // slot whose predecessor survives. A mask that covers every slot leaves the table empty at the
+  // new head. The dispatch of this cycle is killed by its own bit, which keeps the late allocate
+  // off the rollback.
   logic [NUM_ENTRIES-1:0] kill_start;
   logic any_kill;
   logic kill_all;
@@ -114,21 +145,22 @@ module avc_op_table
 
   // Move the pointers
   always_comb begin
-    head_nxt = head_r + index_t'(i_retire);
+    head_nxt = head_r + index_t'(retire_head || park);
     if (kill_all) begin
       tail_nxt = head_nxt;
     end else if (any_kill) begin
       tail_nxt = kill_index;
     end else begin
-      tail_nxt = tail_r + index_t'(i_alloc);
+      tail_nxt = tail_r + index_t'(i_alloc && !i_kill_dispatch);
     end
   end
 
   // Update the valid bits
   // Allocation is applied after retirement, because a full table can dispatch into the slot
   // that its head frees in the same cycle.
-  assign valid_nxt = ((valid_r & ~retire_onehot) | alloc_onehot) & ~i_kill_mask;
-  assign full_nxt  = &valid_nxt;
+  assign valid_nxt = ((valid_r & ~retire_onehot) | (alloc_onehot & {NUM_ENTRIES{!i_kill_dispatch}}))
+      & ~i_kill_mask;
+  assign full_nxt = &valid_nxt;
 
   // Resolve against the stored and the new horizon
   logic alloc_behind_stored;
@@ -158,6 +190,7 @@ module avc_op_table
       head_r <= '0;
       tail_r <= '0;
       full_r <= 1'b0;
+      reserved_valid_r <= 1'b0;
       horizon_valid_r <= 1'b0;
     end else begin
       valid_r <= valid_nxt;
@@ -165,7 +198,17 @@ module avc_op_table
       head_r <= head_nxt;
       tail_r <= tail_nxt;
       full_r <= full_nxt;
+      reserved_valid_r <= reserved_valid_nxt;
       horizon_valid_r <= horizon_valid_r || i_resolve_valid;
+    end
+  end
+
+  // Hold the reserved tag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+    end else if (park) begin
+      reserved_r <= head_r;
     end
   end
 
@@ -184,6 +227,8 @@ module avc_op_table
   assign o_tail = vcu_tag_t'(tail_r);
   assign o_full = full_r;
   assign o_resolved = resolved_r;
+  assign o_reserved_valid = reserved_valid_r;
+  assign o_reserved_tag = vcu_tag_t'(reserved_r);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -193,17 +238,18 @@ module avc_op_table
   endfunction
 
   logic [NUM_ENTRIES-1:0] occupied_expected;
-  logic [NUM_ENTRIES-1:0] occupied_now;
+  logic [NUM_ENTRIES-1:0] reserved_onehot;
   logic [NUM_ENTRIES-1:0] kill_outside;
   logic [NUM_ENTRIES-1:0] kill_suffix_break;
   index_t youngest;
 
   always_comb begin
-    occupied_now = valid_r | alloc_onehot;
-    youngest = i_alloc ? tail_r : tail_r - index_t'(1);
+    youngest = tail_r - index_t'(1);
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      occupied_expected[entry] = full_r || (age(index_t'(entry), head_r) < age(tail_r, head_r));
-      kill_outside[entry] = i_kill_mask[entry] && !occupied_now[entry];
+      reserved_onehot[entry] = reserved_valid_r && (reserved_r == index_t'(entry));
+      occupied_expected[entry] = full_r || reserved_onehot[entry] ||
+          (age(index_t'(entry), head_r) < age(tail_r, head_r));
+      kill_outside[entry] = i_kill_mask[entry] && (!valid_r[entry] || reserved_onehot[entry]);
       kill_suffix_break[entry] = i_kill_mask[entry] && (index_t'(entry) != youngest)
           && !i_kill_mask[(entry+1)%NUM_ENTRIES];
     end
@@ -211,6 +257,34 @@ module avc_op_table
 
   a_valid_matches_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == occupied_expected);
+
+  a_reserved_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserved_valid_r |-> valid_r[reserved_r] && resolved_r[reserved_r]
+      && reserved_r == head_r - index_t'(1));
+
+  a_reserved_never_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserved_valid_r && i_alloc && alloc_index == reserved_r |-> retire_reserved);
+
+  a_reserved_not_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserved_valid_r |-> !i_kill_mask[reserved_r]);
+
+  a_reserved_retires_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_head |-> !reserved_valid_r);
+
+  a_retire_head_or_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> retire_head || retire_reserved);
+
+  a_park_not_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> !i_kill_mask[head_r] && !i_retire);
+
+  a_park_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park |=> reserved_valid_r && reserved_r == $past(
+      head_r
+  ));
 
   a_full_matches_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r == (&valid_r));
@@ -223,13 +297,14 @@ module avc_op_table
       i_alloc |-> 32'(i_alloc_tag) < NUM_ENTRIES);
 
   a_alloc_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !full_r || i_retire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc |-> !valid_r[alloc_index] || retire_onehot[alloc_index]);
 
-  a_retire_valid_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> valid_r[head_r]);
+  a_retire_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> valid_r[retire_index]);
 
   a_retire_resolved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> resolved_r[head_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> resolved_r[retire_index]);
 
   a_kill_occupied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_outside == '0);
@@ -238,11 +313,11 @@ module avc_op_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_suffix_break == '0);
 
   a_kill_youngest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_kill |-> i_kill_mask[youngest]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      any_kill |-> i_kill_mask[youngest] && (!i_alloc || i_kill_dispatch));
 
   a_kill_not_retiring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire && i_kill_mask[head_r] |-> alloc_onehot[head_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_kill_mask & retire_onehot) == '0);
 
   a_kill_start_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(kill_start));

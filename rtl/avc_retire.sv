@@ -3,11 +3,17 @@
 module avc_retire
   import avc_pkg::FFLAGS_W;
   import avc_pkg::VL_W;
+  import avc_pkg::VSTART_W;
   import avc_pkg::scalar_tag_t;
   import avc_pkg::vcu_tag_t;
   import avc_pkg::entry_t;
   import avc_pkg::retire_t;
+  import avc_pkg::answer_kind_e;
+  import avc_pkg::ANS_TRAP;
+  import avc_pkg::ANS_TRIM;
   import avc_pkg::RET_COMPLETE;
+  import avc_pkg::RET_TRAPPED;
+  import avc_pkg::RET_TRIMMED;
 #(
     parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
     // verilator lint_off UNUSEDPARAM
@@ -24,7 +30,7 @@ module avc_retire
     // Table state
     input logic [NUM_ENTRIES-1:0] i_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the scalar tag and vl are read.
+    // Only the scalar tag, vl and evl are read.
     input entry_t i_entry[NUM_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
     input vcu_tag_t i_head,
@@ -33,52 +39,85 @@ module avc_retire
     input logic [NUM_ENTRIES-1:0] i_finished,
     input logic [NUM_ENTRIES-1:0] i_release_done,
 
-    // Accrued flags of the head
+    // Reserved slot
+    input logic     i_reserved_valid,
+    input vcu_tag_t i_reserved_tag,
+
+    // Trap and trim decisions
+    input logic         [NUM_ENTRIES-1:0] i_decided,
+    input answer_kind_e                   i_decided_kind[NUM_ENTRIES],
+    input logic         [       VL_W-1:0] i_stop        [NUM_ENTRIES],
+
+    // Accrued flags of the retire candidate
     input logic [FFLAGS_W-1:0] i_retire_fflags,
     input logic                i_retire_vxsat,
 
     // Retirement
-    output logic    o_retire,
-    output logic    o_ret_valid,
-    output retire_t o_ret
+    output logic     o_retire,
+    output vcu_tag_t o_retire_tag,
+    output logic     o_ret_valid,
+    output retire_t  o_ret
 );
 
-  logic [NUM_ENTRIES-1:0] head_hit;
+  vcu_tag_t candidate;
+  logic [NUM_ENTRIES-1:0] candidate_hit;
   logic [NUM_ENTRIES-1:0] ready;
-  scalar_tag_t head_stag;
-  logic [VL_W-1:0] head_vl;
+  scalar_tag_t candidate_stag;
+  logic [VL_W-1:0] candidate_vl;
+  logic candidate_decided;
+  answer_kind_e candidate_kind;
+  logic [VL_W-1:0] candidate_stop;
   retire_t ret_nxt;
   logic ret_valid_r;
   logic ret_gclk;
   retire_t ret_r;
 
-  // Select the head
+  // Pick the reserved entry, else the head
+  // Every table entry is younger than the reserved entry, so the head waits
+  // while the slot is held even when it is ready itself.
+  assign candidate = i_reserved_valid ? i_reserved_tag : i_head;
+
   always_comb begin
-    head_stag = '0;
-    head_vl   = '0;
+    candidate_stag = '0;
+    candidate_vl = '0;
+    candidate_decided = 1'b0;
+    candidate_kind = ANS_TRAP;
+    candidate_stop = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      head_hit[e] = i_head == vcu_tag_t'(e);
+      candidate_hit[e] = candidate == vcu_tag_t'(e);
       ready[e] = i_valid[e] && i_resolved[e] && i_answered[e] && i_finished[e] && i_release_done[e];
-      if (head_hit[e]) begin
-        head_stag = i_entry[e].stag;
-        head_vl   = i_entry[e].vl;
+      if (candidate_hit[e]) begin
+        candidate_stag = i_entry[e].stag;
+        candidate_vl = i_entry[e].vl;
+        candidate_decided = i_decided[e];
+        candidate_kind = i_decided_kind[e];
+        candidate_stop = i_stop[e];
       end
     end
   end
 
-  assign o_retire = |(ready & head_hit);
+  assign o_retire = |(ready & candidate_hit);
+  assign o_retire_tag = candidate;
 
   // Build the retire record
-  // Every entry that retires here has completed, so vstart is 0 and vl is the
-  // dispatched vl.
+  // A trap keeps the dispatched vl and restarts at the stop, and a trim
+  // shortens vl to the stop. The stop of a decided entry lies below evl, so
+  // it fits vstart.
   always_comb begin
-    ret_nxt.stag = head_stag;
-    ret_nxt.tag = i_head;
+    ret_nxt.stag = candidate_stag;
+    ret_nxt.tag = candidate;
     ret_nxt.outcome = RET_COMPLETE;
     ret_nxt.vstart = '0;
-    ret_nxt.vl = head_vl;
+    ret_nxt.vl = candidate_vl;
     ret_nxt.fflags = i_retire_fflags;
     ret_nxt.vxsat = i_retire_vxsat;
+    if (candidate_decided && (candidate_kind == ANS_TRIM)) begin
+      ret_nxt.outcome = RET_TRIMMED;
+      ret_nxt.vl = candidate_stop;
+    end else if (candidate_decided) begin
+      ret_nxt.outcome = RET_TRAPPED;
+      ret_nxt.vstart  = candidate_stop[VSTART_W-1:0];
+    end
   end
 
   // Register the record
@@ -121,16 +160,41 @@ module avc_retire
     if (o_ret_valid) last_tag_r <= o_ret.tag;
   end
 
-  a_retire_head_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire |-> |(i_valid & head_hit));
+  logic [NUM_ENTRIES-1:0] retire_hit;
+
+  assign retire_hit = ready & candidate_hit;
+
+  a_one_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_hit));
+
+  a_retire_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire |-> |(i_valid & candidate_hit));
 
   a_retire_resolved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire |-> |(i_resolved & head_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire |-> |(i_resolved & candidate_hit));
+
+  a_reserved_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire && i_reserved_valid |-> o_retire_tag == i_reserved_tag);
+
+  logic [VL_W-1:0] candidate_evl;
+
+  always_comb begin
+    candidate_evl = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (candidate_hit[e]) candidate_evl = i_entry[e].evl;
+    end
+  end
+
+  a_decided_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire && candidate_decided |-> candidate_kind inside {ANS_TRAP, ANS_TRIM}
+      && candidate_stop < candidate_evl);
 
   a_record_follows_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire |=> o_ret_valid && (o_ret.tag
       == $past(
-      i_head
+      o_retire_tag
   )));
 
   a_record_known :

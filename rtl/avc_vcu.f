@@ -2,6 +2,7 @@ avc_pkg.sv
 avc_clock_gate.sv
 avc_intake.sv
 avc_op_table.sv
+avc_squash.sv
 avc_completion.sv
 avc_xlate_track.sv
 avc_write_grant.sv

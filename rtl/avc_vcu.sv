@@ -6,8 +6,11 @@ module avc_vcu
   import avc_pkg::XLATE_PORTS;
   import avc_pkg::VL_W;
   import avc_pkg::FFLAGS_W;
+  import avc_pkg::CAUSE_W;
+  import avc_pkg::TVAL_W;
   import avc_pkg::ERR_W;
   import avc_pkg::ERR_REPORT_FREE;
+  import avc_pkg::ERR_FLUSH_RESOLVED;
   import avc_pkg::ERR_GROUP_RANGE;
   import avc_pkg::ERR_XLATE_RANGE;
   import avc_pkg::ERR_XLATE_FREE;
@@ -24,6 +27,7 @@ module avc_vcu
   import avc_pkg::release_t;
   import avc_pkg::wake_t;
   import avc_pkg::irq_accept_t;
+  import avc_pkg::answer_kind_e;
   import avc_pkg::stag_older;
 #(
     parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
@@ -44,11 +48,8 @@ module avc_vcu
     // Resolution and flush
     input logic        i_resolve_valid,
     input scalar_tag_t i_resolve_stag,
-    // verilator lint_off UNUSEDSIGNAL
-    // Flushes are taken by the squash unit, which is not part of this build.
     input logic        i_flush_valid,
     input scalar_tag_t i_flush_stag,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Write requests
     input  logic       [NUM_FUS-1:0]           i_wr_req_valid,
@@ -122,10 +123,16 @@ module avc_vcu
   vcu_tag_t tail;
   logic full;
   logic [NUM_ENTRIES-1:0] resolved;
+  logic reserved_valid;
+  vcu_tag_t reserved_tag;
 
   // Squash
   logic [NUM_ENTRIES-1:0] kill_mask;
+  logic kill_dispatch;
   logic drain;
+  logic kill_valid;
+  logic [NUM_ENTRIES-1:0] broadcast_mask;
+  logic flush_err_resolved;
 
   // Completion
   logic [MAX_GROUPS-1:0] done_groups[NUM_ENTRIES];
@@ -135,7 +142,24 @@ module avc_vcu
   // Translation, grant and answers
   logic [NUM_ENTRIES-1:0] cleared;
   logic [VL_W-1:0] frontier[NUM_ENTRIES];
+  // verilator lint_off UNUSEDSIGNAL
+  // Nothing in this build reads the fault record bit, and the granted groups wait for the
+  // interrupt unit.
+  logic [NUM_ENTRIES-1:0] fault_valid;
+  logic [MAX_GROUPS-1:0] granted_groups[NUM_ENTRIES];
+  // verilator lint_on UNUSEDSIGNAL
+  logic [VL_W-1:0] fault_elem[NUM_ENTRIES];
+  logic [CAUSE_W-1:0] fault_cause[NUM_ENTRIES];
+  logic [TVAL_W-1:0] fault_tval[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] settled;
   logic [NUM_ENTRIES-1:0] answered;
+  logic decide_valid;
+  vcu_tag_t decide_tag;
+  logic [NUM_ENTRIES-1:0] decided;
+  answer_kind_e decided_kind[NUM_ENTRIES];
+  logic [VL_W-1:0] stop[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] keep_groups[NUM_ENTRIES];
+  logic [MAX_GROUPS-1:0] owed_groups[NUM_ENTRIES];
   logic [NUM_ENTRIES-1:0] release_done;
   logic [NUM_FUS-1:0] wr_grant;
   logic [VL_W-1:0] wr_elem_limit[NUM_FUS];
@@ -147,6 +171,7 @@ module avc_vcu
   logic [FFLAGS_W-1:0] retire_fflags;
   logic retire_vxsat;
   logic retire;
+  vcu_tag_t retire_tag;
   logic ret_valid;
   logic flagq_settled;
 
@@ -180,10 +205,6 @@ module avc_vcu
     end
   end
 
-  // Tie off the squash unit
-  assign kill_mask = '0;
-  assign drain = 1'b0;
-
   avc_intake #(
       .NUM_ENTRIES(NUM_ENTRIES),
       .VLEN       (VLEN),
@@ -213,22 +234,62 @@ module avc_vcu
       .MAX_GROUPS (MAX_GROUPS),
       .MAX_ELEMS  (MAX_ELEMS)
   ) u_op_table (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_en      (i_test_en),
-      .i_alloc        (alloc),
-      .i_alloc_tag    (alloc_tag),
-      .i_alloc_entry  (alloc_entry),
-      .i_retire       (retire),
-      .i_kill_mask    (kill_mask),
-      .i_resolve_valid(i_resolve_valid),
-      .i_resolve_stag (i_resolve_stag),
-      .o_valid        (valid),
-      .o_entry        (entry),
-      .o_head         (head),
-      .o_tail         (tail),
-      .o_full         (full),
-      .o_resolved     (resolved)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_test_en       (i_test_en),
+      .i_alloc         (alloc),
+      .i_alloc_tag     (alloc_tag),
+      .i_alloc_entry   (alloc_entry),
+      .i_retire        (retire),
+      .i_retire_tag    (retire_tag),
+      .i_kill_mask     (kill_mask),
+      .i_kill_dispatch (kill_dispatch),
+      .i_decided       (decided),
+      .i_finished      (finished),
+      .i_release_done  (release_done),
+      .i_resolve_valid (i_resolve_valid),
+      .i_resolve_stag  (i_resolve_stag),
+      .o_valid         (valid),
+      .o_entry         (entry),
+      .o_head          (head),
+      .o_tail          (tail),
+      .o_full          (full),
+      .o_resolved      (resolved),
+      .o_reserved_valid(reserved_valid),
+      .o_reserved_tag  (reserved_tag)
+  );
+
+  avc_squash #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_squash (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_test_en           (i_test_en),
+      .i_alloc             (alloc),
+      .i_alloc_tag         (alloc_tag),
+      .i_alloc_entry       (alloc_entry),
+      .i_valid             (valid),
+      .i_resolved          (resolved),
+      .i_entry             (entry),
+      .i_head              (head),
+      .i_reserved_valid    (reserved_valid),
+      .i_reserved_tag      (reserved_tag),
+      .i_decide_valid      (decide_valid),
+      .i_decide_tag        (decide_tag),
+      .i_flush_valid       (i_flush_valid),
+      .i_flush_stag        (i_flush_stag),
+      .i_point_valid       (1'b0),
+      .i_point_tag         ('0),
+      .i_point_inclusive   (1'b0),
+      .o_kill_mask         (kill_mask),
+      .o_kill_dispatch     (kill_dispatch),
+      .o_drain             (drain),
+      .o_broadcast_valid   (kill_valid),
+      .o_broadcast_mask    (broadcast_mask),
+      .o_err_flush_resolved(flush_err_resolved)
   );
 
   avc_completion #(
@@ -245,10 +306,12 @@ module avc_vcu
       .i_alloc_entry (alloc_entry),
       .i_valid       (valid),
       .i_entry       (entry),
-      .i_head        (head),
       .i_retire      (retire),
+      .i_retire_tag  (retire_tag),
       .i_kill_mask   (kill_mask),
       .i_drain       (drain),
+      .i_decided     (decided),
+      .i_owed_groups (owed_groups),
       .i_cpl_valid   (i_cpl_valid),
       .i_cpl         (cpl),
       .o_done_groups (done_groups),
@@ -278,6 +341,11 @@ module avc_vcu
       .i_xlate      (xlate),
       .o_cleared    (cleared),
       .o_frontier   (frontier),
+      .o_fault_valid(fault_valid),
+      .o_fault_elem (fault_elem),
+      .o_fault_cause(fault_cause),
+      .o_fault_tval (fault_tval),
+      .o_settled    (settled),
       .o_err_range  (xlate_err_range),
       .o_err_free   (xlate_err_free)
   );
@@ -288,30 +356,37 @@ module avc_vcu
       .MAX_GROUPS (MAX_GROUPS),
       .MAX_ELEMS  (MAX_ELEMS)
   ) u_write_grant (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_en      (i_test_en),
-      .i_alloc        (alloc),
-      .i_alloc_tag    (alloc_tag),
-      .i_alloc_entry  (alloc_entry),
-      .i_valid        (valid),
-      .i_resolved     (resolved),
-      .i_entry        (entry),
-      .i_head         (head),
-      .i_kill_mask    (kill_mask),
-      .i_retire       (retire),
-      .i_drain        (drain),
-      .i_cleared      (cleared),
-      .i_frontier     (frontier),
-      .i_wr_req_valid (i_wr_req_valid),
-      .i_wr_req       (wr_req),
-      .o_wr_grant     (wr_grant),
-      .o_wr_elem_limit(wr_elem_limit),
-      .o_rel_valid    (rel_valid),
-      .o_rel          (o_rel),
-      .o_release_done (release_done),
-      .o_err_free     (grant_err_free),
-      .o_err_range    (grant_err_range)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_test_en       (i_test_en),
+      .i_alloc         (alloc),
+      .i_alloc_tag     (alloc_tag),
+      .i_alloc_entry   (alloc_entry),
+      .i_valid         (valid),
+      .i_resolved      (resolved),
+      .i_entry         (entry),
+      .i_head          (head),
+      .i_kill_mask     (kill_mask),
+      .i_retire        (retire),
+      .i_drain         (drain),
+      .i_cleared       (cleared),
+      .i_frontier      (frontier),
+      .i_decided       (decided),
+      .i_stop          (stop),
+      .i_reserved_valid(reserved_valid),
+      .i_reserved_tag  (reserved_tag),
+      .i_wr_req_valid  (i_wr_req_valid),
+      .i_wr_req        (wr_req),
+      .o_wr_grant      (wr_grant),
+      .o_wr_elem_limit (wr_elem_limit),
+      .o_granted_groups(granted_groups),
+      .o_keep_groups   (keep_groups),
+      .o_owed_groups   (owed_groups),
+      .o_rel_valid     (rel_valid),
+      .o_rel           (o_rel),
+      .o_release_done  (release_done),
+      .o_err_free      (grant_err_free),
+      .o_err_range     (grant_err_range)
   );
 
   avc_fault_horizon #(
@@ -325,12 +400,24 @@ module avc_vcu
       .i_test_en        (i_test_en),
       .i_alloc          (alloc),
       .i_alloc_tag      (alloc_tag),
+      .i_alloc_entry    (alloc_entry),
       .i_valid          (valid),
       .i_entry          (entry),
       .i_head           (head),
+      .i_reserved_valid (reserved_valid),
+      .i_reserved_tag   (reserved_tag),
       .i_kill_mask      (kill_mask),
       .i_cleared        (cleared),
+      .i_settled        (settled),
+      .i_fault_elem     (fault_elem),
+      .i_fault_cause    (fault_cause),
+      .i_fault_tval     (fault_tval),
+      .o_decide_valid   (decide_valid),
+      .o_decide_tag     (decide_tag),
       .o_answered       (answered),
+      .o_decided        (decided),
+      .o_decided_kind   (decided_kind),
+      .o_stop           (stop),
       .o_ans_valid      (ans_valid),
       .o_ans_stag       (o_ans_stag),
       .o_ans_event_valid(ans_event_valid),
@@ -350,8 +437,10 @@ module avc_vcu
       .i_alloc_tag    (alloc_tag),
       .i_valid        (valid),
       .i_entry        (entry),
-      .i_head         (head),
       .i_done_groups  (done_groups),
+      .i_retire_tag   (retire_tag),
+      .i_decided      (decided),
+      .i_keep_groups  (keep_groups),
       .i_cpl_valid    (i_cpl_valid),
       .i_cpl          (cpl),
       .o_retire_fflags(retire_fflags),
@@ -367,21 +456,27 @@ module avc_vcu
       .MAX_GROUPS (MAX_GROUPS),
       .MAX_ELEMS  (MAX_ELEMS)
   ) u_retire (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_en      (i_test_en),
-      .i_valid        (valid),
-      .i_entry        (entry),
-      .i_head         (head),
-      .i_resolved     (resolved),
-      .i_answered     (answered),
-      .i_finished     (finished),
-      .i_release_done (release_done),
-      .i_retire_fflags(retire_fflags),
-      .i_retire_vxsat (retire_vxsat),
-      .o_retire       (retire),
-      .o_ret_valid    (ret_valid),
-      .o_ret          (o_ret)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_test_en       (i_test_en),
+      .i_valid         (valid),
+      .i_entry         (entry),
+      .i_head          (head),
+      .i_resolved      (resolved),
+      .i_answered      (answered),
+      .i_finished      (finished),
+      .i_release_done  (release_done),
+      .i_reserved_valid(reserved_valid),
+      .i_reserved_tag  (reserved_tag),
+      .i_decided       (decided),
+      .i_decided_kind  (decided_kind),
+      .i_stop          (stop),
+      .i_retire_fflags (retire_fflags),
+      .i_retire_vxsat  (retire_vxsat),
+      .o_retire        (retire),
+      .o_retire_tag    (retire_tag),
+      .o_ret_valid     (ret_valid),
+      .o_ret           (o_ret)
   );
 
   // Gather protocol errors
@@ -391,6 +486,7 @@ module avc_vcu
     error_pulse[ERR_XLATE_FREE] = error_pulse[ERR_XLATE_FREE] || xlate_err_free;
     error_pulse[ERR_REPORT_FREE] = error_pulse[ERR_REPORT_FREE] || grant_err_free;
     error_pulse[ERR_GROUP_RANGE] = error_pulse[ERR_GROUP_RANGE] || grant_err_range;
+    error_pulse[ERR_FLUSH_RESOLVED] = error_pulse[ERR_FLUSH_RESOLVED] || flush_err_resolved;
   end
 
   always_ff @(posedge i_clk) begin
@@ -409,9 +505,7 @@ module avc_vcu
   assign o_fu_ce_req = {NUM_FUS{i_rst_n}};
   assign o_lane_ce_req = {NUM_LANES{i_rst_n}};
 
-  // Tie off kills and interrupts
-  assign o_kill_valid = 1'b0;
-  assign o_kill_mask = '0;
+  // Tie off interrupts
   assign o_irq_accept_valid = 1'b0;
   assign o_irq_accept = '0;
 
@@ -422,27 +516,33 @@ module avc_vcu
   assign o_ans_valid = ans_valid && i_rst_n;
   assign o_ans_event_valid = ans_event_valid && i_rst_n;
   assign o_ret_valid = ret_valid && i_rst_n;
+  assign o_kill_valid = kill_valid && i_rst_n;
+  assign o_kill_mask = broadcast_mask;
   assign o_rel_valid = rel_valid && i_rst_n;
   assign o_flagq_settled = flagq_settled && i_rst_n;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [NUM_ENTRIES-1:0] head_hit;
-  logic [NUM_ENTRIES-1:0] younger_than_head;
+  logic [NUM_ENTRIES-1:0] retire_hit;
+  logic [NUM_ENTRIES-1:0] younger_than_retiring;
   logic [NUM_FUS-1:0] grant_unresolved;
+  logic head_retires;
+  logic [NUM_ENTRIES-1:0] killed;
   vcu_tag_t head_after;
 
   assign head_after = (head == vcu_tag_t'(NUM_ENTRIES - 1)) ? '0 : head + 1'b1;
+  assign head_retires = retire && (retire_tag == head);
+  assign killed = kill_mask | ((alloc && kill_dispatch) ? NUM_ENTRIES'(1) << alloc_tag : '0);
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      head_hit[e] = head == vcu_tag_t'(e);
-      younger_than_head[e] = 1'b0;
+      retire_hit[e] = retire_tag == vcu_tag_t'(e);
+      younger_than_retiring[e] = 1'b0;
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (head_hit[e]) begin
+      if (retire_hit[e]) begin
         for (int other = 0; other < NUM_ENTRIES; other++) begin
-          younger_than_head[other] = other != e && valid[other] &&
+          younger_than_retiring[other] = other != e && valid[other] &&
               stag_older(entry[e].stag, entry[other].stag);
         end
       end
@@ -464,17 +564,40 @@ module avc_vcu
 
   a_retire_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
-      ((valid & ~head_hit) == younger_than_head));
+      ((valid & ~retire_hit) == younger_than_retiring));
 
   a_head_steps_on_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |=> head == $past(head_after));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_retires |=> head == $past(
+      head_after
+  ));
 
-  a_head_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire |=> head == $past(head));
+  // A park shows as the reserved slot rising in the next cycle
+  a_head_moves_on_retire_or_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && head != $past(
+      head
+  ) |-> $past(
+      head_retires
+  ) || (reserved_valid && !$past(
+      reserved_valid
+  )));
 
   a_retire_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> |(head_hit & valid &
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> |(retire_hit & valid &
       resolved & answered & finished & release_done));
+
+  a_dispatch_held_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain |-> !o_disp_ready);
+
+  a_kill_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|killed) |=> o_kill_valid && o_kill_mask == $past(
+      killed
+  ));
+
+  a_kill_broadcast_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|killed) |=> !o_kill_valid);
 
   a_grant_resolved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_unresolved == '0);
