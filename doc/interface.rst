@@ -23,7 +23,9 @@ sticky error bit is low, and every clock-enable handshake is idle. During a rese
 cycle no port accepts a transfer and every valid, grant, request and accept
 output is low, whatever the inputs. The first cycle in which ``i_rst_n`` is
 high is an ordinary cycle with an empty table: ``o_disp_ready`` can be high and
-a dispatch in that cycle is accepted. Storage that is written only at dispatch
+a dispatch in that cycle is accepted. The first instruction after reset gets
+VCU tag 0 and later ones take consecutive tags, wrapping at ``NUM_ENTRIES``,
+except that a kill rolls the next tag back to the oldest killed one. Storage that is written only at dispatch
 (entry fields, bitmaps, flags) is not reset and is never read before it is
 written.
 
@@ -417,7 +419,8 @@ left and every group reads as ready. While the consumer is live,
 producer's completed groups. When the producer retires or is killed,
 ``o_chain_live`` falls in the next cycle and ``o_chain_groups`` reads all ones.
 A consumer that is not live, or an entry that names no producer, reads all
-ones. For a free entry both outputs are 0.
+ones, and while the consumer is live, the groups that do not belong to the
+producer read 1. For a free entry both outputs are 0.
 
 Resolution
 ----------
@@ -458,6 +461,10 @@ group ready to write to the register file. ``o_wr_grant`` answers in the same
 cycle and is a function of the request and of registered state only. A granted
 group must be written and then reported complete. An FU may hold a request
 across cycles or withdraw it. A group is never requested again after its grant.
+Each FU presents its requests in the age order of their entries: it does not
+hold a request for one entry while it has an ungranted group of an older entry
+ready, so that a blocked younger request never stands in front of an older
+entry that could be granted.
 
 An entry is write-enabled when it is resolved and every older memory entry is
 cleared. A request is granted when its entry is valid, the named group belongs
@@ -484,12 +491,14 @@ including a short last group.
 
 ``o_wr_elem_limit`` gives, for a granted request, the element index from which
 the group must not be written. It is evl while no trap or trim is decided for
-the entry.
+the entry, and the stop point after that.
 
 Latency: when a translation report in cycle t clears the last older memory
 entry of a resolved entry, a request for that entry is granted in cycle t + 2
 at the latest. When a report in cycle t moves F far enough for a load group, a
 request for that group is granted in cycle t + 3 at the latest.
+
+``o_wr_grant`` is low for an FU that presents no request.
 
 A request for a free entry or for a group that does not belong to its entry is
 a protocol error: it is not granted, sets a sticky error bit and fires an
@@ -520,7 +529,9 @@ An entry can be answered cannot-trap when every older entry has been answered
 and it is either arithmetic or a cleared memory entry.
 
 Latency: an arithmetic entry whose older entries are all answered is answered
-on the port 1 to 2 cycles after its dispatch.
+on the port 1 to 2 cycles after its dispatch, or after the cycle in which the
+last older entry is answered. A memory entry whose older entries are answered
+is answered at most 4 cycles after the translation report that clears it.
 
 Store release
 -------------
@@ -563,8 +574,11 @@ the last of the other conditions was met.
      - OR of the vxsat of every completed group
 
 The scalar core applies the record to its CSRs (vstart, vl, fflags, vxsat and,
-through them, vcsr and fcsr). A retired entry is free in the next cycle and its
-VCU tag can be given to a dispatch in the same cycle as the retirement.
+through them, vcsr and fcsr). An entry retires in cycle R and its record is on
+``o_ret_valid`` in cycle R + 1. Its slot counts as free in cycle R itself, so a
+dispatch in cycle R can take its VCU tag, and from cycle R + 1 the chaining
+outputs of that tag belong to the new instruction. The last release update of
+a store is on the port before its retire record.
 
 Settled query
 -------------
@@ -575,13 +589,14 @@ A scalar access to fflags, vxsat, vcsr or fcsr presents its scalar tag on
 when no entry that is valid in the query's cycle and older than the query's
 tag has ``flag_fp`` or ``flag_sat`` set. An entry that retires in the query's
 cycle still counts for that query. Younger entries never hold it, because they cannot resolve before the
-access itself executes.
+access itself executes. In a cycle that follows no query ``o_flagq_settled``
+is low.
 
 Error status
 ------------
 
-``o_err_status`` holds a sticky bit for each kind of protocol error. The bits
-stay high until reset. None of these errors changes any other entry.
+``o_err_status`` holds a sticky bit for each kind of protocol error. A bit is
+set at most 3 cycles after the offending input and stays high until reset. None of these errors changes any other entry.
 
 .. list-table::
    :header-rows: 1
@@ -646,16 +661,143 @@ Requests that meet
      - The dispatched entry is resolved if the new horizon covers it.
    * - Settled query and dispatch in one cycle
      - The dispatched entry is not counted by that query.
+   * - Report or request for an entry killed in the same cycle
+     - The report applies and is lost with the entry. No error is raised.
+       A write request is never granted to an entry that a kill can remove,
+       because such an entry is unresolved or younger than an uncleared
+       memory entry.
+   * - Kill and dispatch in one cycle
+     - The dispatched instruction is killed when it falls in the suffix.
+   * - Trap or trim decision and a flush in one cycle
+     - The older kill point wins. A flush older than M suppresses M's event.
+   * - Fault report and clear report for one entry in one cycle
+     - Both apply. The fault is settled by the later cycle's state.
+   * - Write grant and frontier update in one cycle
+     - The grant uses the frontier from before the update.
 
-Kills, traps, trims and interrupts
-----------------------------------
+Faults, traps and trims
+-----------------------
 
-The trap and trim answers, the kill broadcast with its drain window, scalar
-flushes, interrupts and the clock-enable handshake are specified with their
-logic. Until then the block never answers a trap or trim, never kills, never
-accepts an interrupt, and holds every clock-enable request high from the first
-cycle after reset. The rules below are fixed already, because the units built
-now must leave room for them.
+For each memory entry the block keeps the lowest faulting element f with its
+cause and tval. A fault report replaces the record when no fault is recorded
+yet or when its element is below f, so a lower fault that arrives after a
+higher one wins. A fault report at or above the recorded f is dropped without
+an error. The fault is settled when every element in ``[vstart, f)`` has
+cleared. A memory entry with a recorded fault never becomes cleared, because
+its faulting element is never reported cleared.
+
+When the oldest unanswered entry M is a memory entry with a settled fault, the
+block decides its answer and sends it as an event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Event
+     - Fields
+   * - Not fault-only-first, or fault-only-first with f = 0
+     - ``ANS_TRAP``
+     - cause and tval of f, vstart = f, vl = the dispatched vl
+   * - Fault-only-first with f > 0
+     - ``ANS_TRIM``
+     - vl = f, vstart = 0, cause and tval 0
+
+``o_ans_event`` also carries M's scalar tag and VCU tag. In the cycle of the
+event the horizon may move up to the entry just older than M, never past it.
+An instruction answered by an event is not answered again when the horizon
+later moves past its tag. The event can come before M is resolved, so that
+the scalar core can redirect fetch early.
+
+Latency: the event is on the port at most 4 cycles after the translation
+report that settles the fault or, when an older memory entry was still
+translating, after the report that clears the last one. This holds with two
+reports in one cycle and behind any number of answered entries.
+
+Stop point
+~~~~~~~~~~
+
+The event for a decision in cycle X is on the port in cycle X + 1, together
+with the kill broadcast when the decision kills anything. A decision that
+finds nothing younger to kill sends no broadcast and opens no drain window.
+From cycle X + 1 on, M stops at element f. A group of M is then granted only
+when its first element is below f, and ``o_wr_elem_limit`` is f, so the
+partial group is written only below f. For a load this replaces the frontier
+rule, because every element below f has cleared once the fault is settled, so
+the group that holds f is granted too. For a segment access the element is the segment index, and the rule
+applies to element group g of every field. This limit applies to the store FU
+too. A request for a group at or above the stop is never granted, and the FU
+must withdraw it once it sees the event. A store's release limit stops at f.
+The LSU sends no translation report for M after the cycle in which M's event
+is on the port, because M can retire in the next cycle and its tag can then be
+given to a new instruction.
+
+M's owed groups are the groups below its stop together with every group
+granted before the decision. M retires once it is resolved and every owed
+group has completed, and a store also once its release limit has reached f.
+Its retire record comes no earlier than the cycle after its event and has
+outcome ``RET_TRAPPED`` with vstart = f and the
+dispatched vl, or ``RET_TRIMMED`` with vstart = 0 and vl = f. Its flags are
+the OR over its completed groups whose first element is below f.
+
+Reserved slot
+~~~~~~~~~~~~~
+
+When M is at the head, resolved and decided, and still owes groups or store
+elements, it moves out of the table into the reserved slot: the head pointer
+moves past it, and its tag stays allocated until it retires, so the table holds
+at most ``NUM_ENTRIES - 1`` other entries meanwhile. M keeps its tag, and the
+FUs and the LSU go on reporting under it. While the reserved slot is held, no
+table entry is granted a write or a store release, because M counts as an
+older memory entry that has not cleared. This holds for the store FU too, so
+that no younger store data is accepted while M still owes groups. A second decided entry that reaches
+the head waits there until the reserved slot is free. The reserved entry
+retires before any table entry, at most one entry retiring a cycle.
+
+Kills and the drain window
+--------------------------
+
+Two sources request a kill, and each names a suffix of the table in age order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Kills
+   * - Trap or trim event for M
+     - Every entry younger than M
+   * - Scalar flush with tag T
+     - Every entry whose scalar tag is younger than T
+
+A kill decided in cycle X applies to the state at the end of X, and includes an
+instruction dispatched in cycle X when it falls inside the killed suffix. Two
+kills in one cycle are merged, so the oldest kill point wins. A flush whose
+tag T is older than M in the cycle of M's decision also removes M, and M's
+event is not sent. The tail rolls back to the oldest killed slot.
+
+``o_kill_valid`` pulses in cycle X + 1 with ``o_kill_mask``, the VCU tags
+killed at the end of X. The cycles from X + 1 to X + ``KILL_DRAIN`` form the
+drain window: ``o_disp_ready`` is low, and reports, requests and translations
+for free entries are dropped without an error. A kill during an open window
+starts the window again. The FUs and the LSU must send nothing for a killed
+tag after the window, and must withdraw pending requests for killed tags when
+they see the broadcast.
+
+Scalar flush
+~~~~~~~~~~~~
+
+``i_flush_stag`` with ``i_flush_valid`` in cycle X kills every entry valid in
+X, and the instruction dispatched in X, whose scalar tag is younger than T. A
+flush never removes a resolved entry: a flush that would kill a resolved entry
+is a protocol error (``ERR_FLUSH_RESOLVED``) and is ignored whole. A flush that
+kills nothing has no effect and opens no drain window.
+
+Interrupts and power
+--------------------
+
+Interrupts and the clock-enable handshake are specified with their logic.
+Until then the block never accepts an interrupt, and holds every clock-enable
+request high from the first cycle after reset. The rules below are fixed
+already, because the units built now must leave room for them.
 
 Interrupt point
 ~~~~~~~~~~~~~~~
@@ -736,12 +878,41 @@ combinational in the cycle named; every other output is a register.
    * - ``kill_mask[N]``
      - squash
      - every unit
-     - Comb: entries removed at the end of this cycle (all zero until the
-       squash unit is built)
-   * - ``retire``
+     - Comb: entries valid in this cycle that are removed at the end of it
+   * - ``kill_dispatch``
+     - squash
+     - op table
+     - Comb: this cycle's dispatch falls in the killed suffix and is dropped.
+       It is kept out of ``kill_mask`` so that a slot refilled on a full
+       table never reads as killed, and the broadcast adds it.
+   * - ``drain``
+     - squash
+     - every unit
+     - The drain window is open
+   * - ``retire``, ``retire_tag``
      - retire
      - every unit
-     - Comb: the head retires at the end of this cycle
+     - Comb: the entry ``retire_tag`` (the reserved entry or the head)
+       retires at the end of this cycle
+   * - ``reserved_valid``, ``reserved_tag``
+     - op table
+     - write grant, fault horizon, retire, squash
+     - The reserved slot is held by entry ``reserved_tag``
+   * - ``decide_valid``, ``decide_tag``
+     - fault horizon
+     - squash
+     - Comb: a trap or trim is decided for ``decide_tag`` in this cycle,
+       before any suppression by a same-cycle kill
+   * - ``decided[N]``, ``decided_kind[N]``, ``stop[N]``
+     - fault horizon
+     - op table, write grant, retire
+     - A trap or trim has been sent for the entry, its kind, and the stop
+       element (evl until decided)
+   * - ``keep_groups[N]``, ``owed_groups[N]``
+     - write grant
+     - completion, flag merge
+     - Groups whose first element is below the stop, and those together
+       with every group granted before the decision
    * - ``done_groups[N][MAX_GROUPS]``
      - completion
      - retire, flag merge
