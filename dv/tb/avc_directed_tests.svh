@@ -840,3 +840,1569 @@ class avc_dir_grant_latency_test extends avc_dir_test;
     summary(env);
   endfunction
 endclass
+
+// Pin log and checks shared by the trap, trim and flush tests
+class avc_dir_trap_base extends avc_dir_test;
+  int event_cycles[$];
+  answer_t events_seen[$];
+  int kill_cycles[$];
+  logic [NUM_ENTRIES-1:0] kill_masks[$];
+  int xlate_cycles[$];
+  xlate_t xlates_seen[$];
+  bit ready_seen[int];
+  int grant_cycles[$];
+  vcu_tag_t grant_tags[$];
+  int grant_groups[$];
+  int grant_fields[$];
+  int grant_limits[$];
+  int rel_cycles[$];
+  release_t rels_seen[$];
+  logic [ERR_W-1:0] last_err;
+
+  // Flush presented in cycle flush_at
+  int flush_at = -1;
+  scalar_tag_t flush_tag;
+
+  // Figures printed at the end
+  string figures[$];
+
+  function void trap_knobs(avc_env env);
+    quiet_knobs(env);
+    env.scalar.refetch = 1'b0;
+    env.scalar.resume = 1'b0;
+  endfunction
+
+  virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    super.observe(env, in, out);
+    if (in.rst_n !== 1'b1) return;
+    ready_seen[env.cycle] = out.disp_ready === 1'b1;
+    last_err = out.err_status;
+    if (out.ans_event_valid === 1'b1) begin
+      event_cycles.push_back(env.cycle);
+      events_seen.push_back(out.ans_event);
+    end
+    if (out.kill_valid === 1'b1) begin
+      kill_cycles.push_back(env.cycle);
+      kill_masks.push_back(out.kill_mask);
+    end
+    for (int p = 0; p < XLATE_PORTS; p++)
+      if (in.xlate_valid[p] === 1'b1) begin
+        xlate_cycles.push_back(env.cycle);
+        xlates_seen.push_back(in.xlate[p]);
+      end
+    for (int fu = 0; fu < NUM_FUS; fu++)
+      if (in.wr_req_valid[fu] === 1'b1 && out.wr_grant[fu] === 1'b1) begin
+        grant_cycles.push_back(env.cycle);
+        grant_tags.push_back(in.wr_req[fu].tag);
+        grant_groups.push_back(int'(in.wr_req[fu].group));
+        grant_fields.push_back(int'(in.wr_req[fu].field));
+        grant_limits.push_back(int'(out.wr_elem_limit[fu]));
+      end
+    if (out.rel_valid === 1'b1) begin
+      rel_cycles.push_back(env.cycle);
+      rels_seen.push_back(out.rel);
+    end
+    if (flush_at >= 0 && env.cycle == flush_at - 1) env.scalar.flush(flush_tag);
+  endfunction
+
+  // Cycle of the first report for instr with this fault bit and low element, or NEVER
+  function int report_cycle(avc_instr instr, bit fault, int lo);
+    foreach (xlate_cycles[i])
+      if (xlate_cycles[i] >= instr.disp_cycle && xlates_seen[i].tag == instr.tag &&
+          xlates_seen[i].fault == fault && int'(xlates_seen[i].lo) == lo)
+        return xlate_cycles[i];
+    return NEVER;
+  endfunction
+
+  // Translation reports for instr between its dispatch and its record
+  function int count_reports(avc_instr instr);
+    int count;
+    foreach (xlate_cycles[i])
+      if (xlate_cycles[i] >= instr.disp_cycle && xlates_seen[i].tag == instr.tag &&
+          (!instr.retired || xlate_cycles[i] < instr.ret_cycle))
+        count++;
+    return count;
+  endfunction
+
+  function int kill_index(int cycle);
+    foreach (kill_cycles[i]) if (kill_cycles[i] == cycle) return i;
+    return -1;
+  endfunction
+
+  // Killed by the decision of cycle X, and named in the broadcast of X + 1
+  function void expect_squashed(avc_env env, avc_instr instr, int decision, string what);
+    int k;
+    expect_true(env, instr.dispatched, {what, ": never dispatched: ", instr.describe()});
+    if (!instr.dispatched) return;
+    expect_true(env, instr.squashed && instr.kill_cycle == decision && !instr.retired,
+                $sformatf("%s: squashed %0b in cycle %0d, expected a kill decided in %0d: %s", what,
+                          instr.squashed, instr.kill_cycle, decision, instr.describe()));
+    k = kill_index(decision + 1);
+    expect_true(env, k >= 0 && kill_masks[k][instr.tag] === 1'b1,
+                $sformatf("%s: tag %0d not in the kill broadcast of cycle %0d: %s", what, instr.tag,
+                          decision + 1, instr.describe()));
+  endfunction
+
+  function void expect_survived(avc_env env, avc_instr instr, string what);
+    expect_true(env, instr.dispatched && !instr.squashed && instr.retired && instr.ret.outcome == RET_COMPLETE,
+                $sformatf("%s: dispatched %0b squashed %0b retired %0b outcome %0d: %s", what,
+                          instr.dispatched, instr.squashed, instr.retired, instr.ret.outcome,
+                          instr.describe()));
+  endfunction
+
+  // Trap or trim event of the instruction with every field
+  function void expect_event(avc_env env, avc_instr instr, answer_kind_e kind, int vstart, int vl,
+                             logic [CAUSE_W-1:0] cause, logic [TVAL_W-1:0] tval, string what);
+    answer_t ev = instr.answer;
+    expect_true(env, instr.event_cycle >= 0, {what, ": no event for ", instr.describe()});
+    if (instr.event_cycle < 0) return;
+    expect_true(env, ev.kind == kind && ev.stag == instr.stag && ev.tag == instr.tag &&
+                int'(ev.vstart) == vstart && int'(ev.vl) == vl && ev.cause == cause && ev.tval == tval,
+                $sformatf("%s: event %s stag %0d tag %0d vstart %0d vl %0d cause %0d tval %h, expected %s %0d %0d %0d %0d %0d %h",
+                          what, ev.kind.name(), ev.stag, ev.tag, ev.vstart, ev.vl, ev.cause, ev.tval,
+                          kind.name(), instr.stag, instr.tag, vstart, vl, cause, tval));
+  endfunction
+
+  function void expect_record(avc_env env, avc_instr instr, retire_outcome_e outcome, int vstart, int vl,
+                              string what);
+    expect_true(env, instr.retired && instr.ret.outcome == outcome && int'(instr.ret.vstart) == vstart &&
+                int'(instr.ret.vl) == vl,
+                $sformatf("%s: retired %0b outcome %s vstart %0d vl %0d, expected %s %0d %0d: %s", what,
+                          instr.retired, instr.ret.outcome.name(), instr.ret.vstart, instr.ret.vl,
+                          outcome.name(), vstart, vl, instr.describe()));
+  endfunction
+
+  // Event latency from the report that settled the fault; returns the figure
+  function int expect_latency(avc_env env, avc_instr instr, int trigger, string what);
+    int latency;
+    if (instr.event_cycle < 0 || trigger == NEVER) begin
+      expect_true(env, 1'b0, $sformatf("%s: no latency, event %0d report %0d", what, instr.event_cycle,
+                                       trigger));
+      return -1;
+    end
+    latency = instr.event_cycle - trigger;
+    expect_true(env, latency >= 1 && latency <= 4,
+                $sformatf("%s: event %0d cycles after the settling report of cycle %0d", what, latency,
+                          trigger));
+    figures.push_back($sformatf("%s: trap event %0d cycles after the settling report", what, latency));
+    return latency;
+  endfunction
+
+  // First cycle at or after from with o_disp_ready high
+  function int ready_from(int from);
+    for (int c = from; ready_seen.exists(c); c++) if (ready_seen[c]) return c;
+    return NEVER;
+  endfunction
+
+  // Highest release limit the store saw while it was live
+  function int max_release(avc_instr instr);
+    int highest = -1;
+    foreach (rel_cycles[i])
+      if (rels_seen[i].tag == instr.tag && rel_cycles[i] > instr.disp_cycle &&
+          (!instr.retired || rel_cycles[i] < instr.ret_cycle) &&
+          (!instr.squashed || rel_cycles[i] <= instr.kill_cycle + 1))
+        highest = max2(highest, int'(rels_seen[i].limit));
+    return highest;
+  endfunction
+
+  function void print_figures(avc_env env);
+    foreach (figures[i]) $display("figure: %s", figures[i]);
+    summary(env);
+  endfunction
+endclass
+
+// Indexed loads whose lower fault is reported after a higher one
+class avc_dir_lower_fault_later_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_lower_fault_later_test, "dir_lower_fault_later")
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+  endfunction
+
+  // Fault at high first, every element below it but low cleared, then the fault at low
+  task lower_after_higher(avc_env env, eew_e eew, eew_e index_eew, int vl, int low, int high, int late_gap,
+                          bit paired);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_INDEXED, eew, vl);
+    avc_instr user = avc_instr::arith(FU_ALU, eew, vl);
+    avc_instr store = avc_instr::mem(FU_STORE, MEM_UNIT, eew, vl);
+    logic [TVAL_W-1:0] high_tval = 64'h0000_0040_0000_0000 | TVAL_W'(high);
+    logic [TVAL_W-1:0] low_tval = 64'h0000_0020_0000_0000 | TVAL_W'(low);
+    avc_xlate_step step;
+    int trigger;
+    string what;
+    what = $sformatf("indexed load vl %0d, fault at %0d then %0d%s", vl, high, low,
+                     paired ? " beside the last clear" : "");
+    $display("cycle %0d: %s", env.cycle, what);
+    load.idx_eew = index_eew;
+    load.update();
+
+    // Higher fault, then the elements around the lower one
+    load.xlate_steps.push_back(avc_instr::xlate_fault(high, CAUSE_LOAD_PAGE, high_tval, 4));
+    if (high - low > 1) load.xlate_steps.push_back(avc_instr::xlate_range(low + 1, high - 1, 1));
+    if (high + 1 < vl) load.xlate_steps.push_back(avc_instr::xlate_range(high + 1, vl - 1, 1));
+    if (paired && low > 0) begin
+      load.xlate_steps.push_back(avc_instr::xlate_range(0, low - 1, late_gap));
+      step = avc_instr::xlate_fault(low, CAUSE_LOAD_ACCESS, low_tval, 0);
+      step.same_cycle = 1'b1;
+    end else begin
+      if (low > 0) load.xlate_steps.push_back(avc_instr::xlate_range(0, low - 1, 1));
+      step = avc_instr::xlate_fault(low, CAUSE_LOAD_ACCESS, low_tval, late_gap);
+    end
+    load.xlate_steps.push_back(step);
+    void'(send(env, load));
+    void'(send(env, user));
+    void'(send(env, store));
+    env.wait_idle();
+
+    // The trap names the lower element, never before its report
+    trigger = report_cycle(load, 1'b1, low);
+    expect_event(env, load, ANS_TRAP, low, vl, CAUSE_LOAD_ACCESS, low_tval, what);
+    expect_true(env, load.event_cycle > trigger,
+                $sformatf("%s: event in cycle %0d, lower fault reported in %0d", what, load.event_cycle, trigger));
+    void'(expect_latency(env, load, trigger, what));
+    expect_record(env, load, RET_TRAPPED, low, vl, what);
+    expect_squashed(env, user, load.event_cycle - 1, what);
+    expect_squashed(env, store, load.event_cycle - 1, what);
+  endtask
+
+  // Random plan from the LSU model with a higher fault reported first
+  task random_plan(avc_env env, int vl, int low, int high);
+    eew_e eew = eew_e'(urange(0, 3));
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_INDEXED, eew, min2(vl, MAX_GROUPS * elems_per_group(eew)));
+    avc_instr user = avc_instr::arith(FU_MAC, EEW_32, 8);
+    string what;
+    load.idx_eew = eew_e'(urange(0, 3));
+    load.update();
+    if (load.evl <= high) high = load.evl - 1;
+    if (high <= low) return;
+    load.fault_elem = low;
+    load.fault_higher = high;
+    load.fault_cause = CAUSE_LOAD_PAGE;
+    load.fault_tval = 64'h1000 + TVAL_W'(low);
+    void'(send(env, load));
+    what = $sformatf("random plan, %s, faults %0d and %0d", load.describe(), high, low);
+    $display("cycle %0d: %s", env.cycle, what);
+    void'(send(env, user));
+    env.wait_idle();
+    expect_event(env, load, ANS_TRAP, low, load.vl, CAUSE_LOAD_PAGE, 64'h1000 + TVAL_W'(low), what);
+    expect_record(env, load, RET_TRAPPED, low, load.vl, what);
+    expect_squashed(env, user, load.event_cycle - 1, what);
+  endtask
+
+  virtual task run(avc_env env);
+    lower_after_higher(env, EEW_32, EEW_16, 32, 12, 20, 8, 1'b0);
+    lower_after_higher(env, EEW_8, EEW_8, 200, 100, 180, 15, 1'b1);
+    lower_after_higher(env, EEW_64, EEW_8, 16, 0, 15, 5, 1'b0);
+    lower_after_higher(env, EEW_16, EEW_64, 48, 31, 32, 3, 1'b1);
+    lower_after_higher(env, EEW_8, EEW_32, 256, 1, 255, 20, 1'b0);
+    for (int i = 0; i < 8; i++) begin
+      int low = urange(0, 40);
+      random_plan(env, urange(low + 2, 64), low, urange(low + 1, low + 20));
+    end
+  endtask
+
+  virtual function void final_check(avc_env env);
+    print_figures(env);
+  endfunction
+endclass
+
+// Fault-only-first with the fault at element 0, at vstart and later
+class avc_dir_fof_zero_vs_later_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_fof_zero_vs_later_test, "dir_fof_zero_vs_later")
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+  endfunction
+
+  task fof_case(avc_env env, eew_e eew, int vl, int vstart, int fault, bit report_above);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_FOF, eew, vl, vstart);
+    avc_instr user = avc_instr::arith(FU_ALU, eew, vl);
+    avc_instr next_load = avc_instr::mem(FU_LOAD, MEM_UNIT, eew, vl);
+    logic [TVAL_W-1:0] tval = 64'h0000_0080_0000_0000 | TVAL_W'(fault);
+    int trigger;
+    string what;
+    what = $sformatf("vle%0dff vl %0d vstart %0d, fault at %0d", 8 << int'(eew), vl, vstart, fault);
+    $display("cycle %0d: %s", env.cycle, what);
+    if (fault > vstart) load.xlate_steps.push_back(avc_instr::xlate_range(vstart, fault - 1, 3));
+    load.xlate_steps.push_back(avc_instr::xlate_fault(fault, CAUSE_LOAD_PAGE, tval, 2));
+    if (report_above && fault + 1 < load.evl)
+      load.xlate_steps.push_back(avc_instr::xlate_range(fault + 1, load.evl - 1, 0));
+    void'(send(env, load));
+    void'(send(env, user));
+    void'(send(env, next_load));
+    env.wait_idle();
+
+    // Trap at element 0, trim to vl = f otherwise
+    trigger = report_cycle(load, 1'b1, fault);
+    if (fault == 0) begin
+      expect_event(env, load, ANS_TRAP, 0, vl, CAUSE_LOAD_PAGE, tval, what);
+      expect_record(env, load, RET_TRAPPED, 0, vl, what);
+    end else begin
+      expect_event(env, load, ANS_TRIM, 0, fault, '0, '0, what);
+      expect_record(env, load, RET_TRIMMED, 0, fault, what);
+    end
+    void'(expect_latency(env, load, trigger, what));
+    expect_squashed(env, user, load.event_cycle - 1, what);
+    expect_squashed(env, next_load, load.event_cycle - 1, what);
+  endtask
+
+  virtual task run(avc_env env);
+    fof_case(env, EEW_16, 40, 0, 0, 1'b0);
+    fof_case(env, EEW_16, 40, 0, 21, 1'b0);
+    fof_case(env, EEW_16, 40, 9, 9, 1'b1);
+    fof_case(env, EEW_16, 40, 9, 30, 1'b0);
+    fof_case(env, EEW_8, 256, 0, 0, 1'b1);
+    fof_case(env, EEW_64, 5, 0, 4, 1'b0);
+    fof_case(env, EEW_32, 64, 0, 1, 1'b1);
+    fof_case(env, EEW_8, 255, 254, 254, 1'b0);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    print_figures(env);
+  endfunction
+endclass
+
+// Timing of one trap scenario, measured with no kill beside it
+class avc_dir_timing;
+  int settle_after_dispatch = -1;
+  int event_after_settle = -1;
+
+  function bit known();
+    return settle_after_dispatch >= 0 && event_after_settle >= 0;
+  endfunction
+
+  // Decision cycle X predicted from the dispatch cycle of M
+  function int decision(int disp_cycle);
+    return disp_cycle + settle_after_dispatch + event_after_settle - 1;
+  endfunction
+endclass
+
+// A scalar flush older or younger than M in the cycle of M's trap decision
+class avc_dir_flush_trap_test extends avc_dir_trap_base;
+  bit older;
+  avc_dir_timing timing = new();
+  int hits;
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+  endfunction
+
+  // Branch point A, trapping load M, younger Y1 and Y2; offset is the flush cycle minus X
+  task scenario(avc_env env, bit calibrate, int offset);
+    avc_instr branch = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 32);
+    avc_instr first = avc_instr::arith(FU_MAC, EEW_32, 32);
+    avc_instr second = avc_instr::mem(FU_STORE, MEM_UNIT, EEW_32, 16);
+    avc_instr killer;
+    scalar_tag_t point;
+    int settle;
+    int decision;
+    string what;
+    what = calibrate ? "calibration" : $sformatf("flush %s than M at X%s%0d", older ? "older" : "younger",
+                                                  offset < 0 ? "" : "+", offset);
+    $display("cycle %0d: %s", env.cycle, what);
+    load.xlate_steps.push_back(avc_instr::xlate_range(0, 9, 6));
+    load.xlate_steps.push_back(avc_instr::xlate_fault(10, CAUSE_LOAD_PAGE, 64'h10, 2));
+    void'(send(env, branch));
+    void'(send(env, load));
+    void'(send(env, first));
+    void'(send(env, second));
+    point = older ? branch.stag : first.stag;
+    env.scalar.branch(point);
+    env.wait_dispatched(load);
+
+    // Flush in the cycle predicted from the calibration
+    if (!calibrate) begin
+      flush_tag = point;
+      flush_at = timing.decision(load.disp_cycle) + offset;
+    end
+    env.wait_cycles(40);
+    if (calibrate) env.scalar.branch_done();
+    env.wait_idle();
+    flush_at = -1;
+
+    settle = report_cycle(load, 1'b1, 10);
+    if (calibrate) begin
+      timing.settle_after_dispatch = settle - load.disp_cycle;
+      timing.event_after_settle = load.event_cycle - settle;
+      expect_event(env, load, ANS_TRAP, 10, 32, CAUSE_LOAD_PAGE, 64'h10, what);
+      void'(expect_latency(env, load, settle, what));
+      figures.push_back($sformatf("calibration: fault settles %0d cycles after dispatch, decision %0d cycles after that",
+                                  timing.settle_after_dispatch, timing.event_after_settle - 1));
+      return;
+    end
+    decision = timing.decision(load.disp_cycle);
+    expect_true(env, settle - load.disp_cycle == timing.settle_after_dispatch,
+                $sformatf("%s: scenario missed, fault reported %0d cycles after dispatch, calibrated %0d", what,
+                          settle - load.disp_cycle, timing.settle_after_dispatch));
+    expect_survived(env, branch, what);
+
+    // Older flush: M and everything younger go, and the event only when the decision came first
+    if (older) begin
+      expect_squashed(env, load, decision + offset, what);
+      expect_squashed(env, first, offset <= 0 ? decision + offset : decision, what);
+      expect_squashed(env, second, offset <= 0 ? decision + offset : decision, what);
+      if (offset <= 0) begin
+        expect_true(env, load.event_cycle < 0,
+                    $sformatf("%s: event in cycle %0d for M, which the flush removed", what, load.event_cycle));
+        if (offset == 0) begin
+          int k = kill_index(decision + 1);
+          hits++;
+          expect_true(env, k >= 0 && kill_masks[k] == (NUM_ENTRIES'(1) << load.tag | NUM_ENTRIES'(1) << first.tag |
+                                                       NUM_ENTRIES'(1) << second.tag),
+                      $sformatf("%s: kill mask %b in cycle %0d", what, k >= 0 ? kill_masks[k] : '0, decision + 1));
+        end
+      end else begin
+        expect_event(env, load, ANS_TRAP, 10, 32, CAUSE_LOAD_PAGE, 64'h10, what);
+      end
+      return;
+    end
+
+    // Younger flush: the event goes out and the kills merge
+    expect_event(env, load, ANS_TRAP, 10, 32, CAUSE_LOAD_PAGE, 64'h10, what);
+    expect_record(env, load, RET_TRAPPED, 10, 32, what);
+    expect_true(env, load.event_cycle == decision + 1,
+                $sformatf("%s: event in cycle %0d, predicted %0d", what, load.event_cycle, decision + 1));
+    expect_squashed(env, first, decision, what);
+    expect_squashed(env, second, offset < 0 ? decision + offset : decision, what);
+    if (offset == 0) begin
+      int k = kill_index(decision + 1);
+      hits++;
+      expect_true(env, k >= 0 && kill_masks[k] == (NUM_ENTRIES'(1) << first.tag | NUM_ENTRIES'(1) << second.tag),
+                  $sformatf("%s: kill mask %b in cycle %0d", what, k >= 0 ? kill_masks[k] : '0, decision + 1));
+      expect_true(env, kill_index(decision + 2) < 0, {what, ": second kill broadcast after the merged one"});
+    end
+  endtask
+
+  virtual task run(avc_env env);
+    scenario(env, 1'b1, 0);
+    if (!timing.known()) begin
+      expect_true(env, 1'b0, "calibration measured nothing");
+      return;
+    end
+    scenario(env, 1'b0, 0);
+    scenario(env, 1'b0, -1);
+    scenario(env, 1'b0, 1);
+    scenario(env, 1'b0, 0);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, hits >= 2, $sformatf("flush met the trap decision in %0d scenarios", hits));
+    print_figures(env);
+  endfunction
+endclass
+
+class avc_dir_flush_with_trap_older_test extends avc_dir_flush_trap_test;
+  `avc_register_test(avc_dir_flush_with_trap_older_test, "dir_flush_with_trap_older")
+  function new();
+    older = 1'b1;
+  endfunction
+endclass
+
+class avc_dir_flush_with_trap_younger_test extends avc_dir_flush_trap_test;
+  `avc_register_test(avc_dir_flush_with_trap_younger_test, "dir_flush_with_trap_younger")
+  function new();
+    older = 1'b0;
+  endfunction
+endclass
+
+// Kill and dispatch in one cycle, for each kill source
+class avc_dir_kill_dispatch_test extends avc_dir_trap_base;
+  int source;
+  avc_dir_timing timing = new();
+  int hits;
+  int refills;
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.knobs.fu_cpl_delay_max = 0;
+  endfunction
+
+  function string source_name();
+    case (source)
+      0: return "trap";
+      1: return "trim";
+      default: return "flush";
+    endcase
+  endfunction
+
+  // Load M that traps or trims at element 12
+  function avc_instr make_load();
+    avc_instr load = avc_instr::mem(FU_LOAD, source == 1 ? MEM_FOF : MEM_UNIT, EEW_32, 32);
+    load.xlate_steps.push_back(avc_instr::xlate_range(0, 11, NUM_ENTRIES + 4));
+    load.xlate_steps.push_back(avc_instr::xlate_fault(12, CAUSE_LOAD_PAGE, 64'h12, 2));
+    return load;
+  endfunction
+
+  task calibrate(avc_env env);
+    avc_instr load = make_load();
+    int settle;
+    $display("cycle %0d: %s calibration", env.cycle, source_name());
+    void'(send(env, load));
+    void'(send(env, avc_instr::arith(FU_ALU, EEW_32, 32)));
+    env.wait_idle();
+    settle = report_cycle(load, 1'b1, 12);
+    timing.settle_after_dispatch = settle - load.disp_cycle;
+    timing.event_after_settle = load.event_cycle - settle;
+    void'(expect_latency(env, load, settle, {source_name(), " calibration"}));
+  endtask
+
+  // The target is presented in cycle X + offset, X the kill decision
+  task scenario(avc_env env, int offset, int other_count);
+    avc_instr load;
+    avc_instr branch;
+    avc_instr target = avc_instr::arith(FU_MAC, EEW_16, 48);
+    avc_instr others[$];
+    int decision;
+    string what;
+    what = $sformatf("%s with the target presented at X%s%0d, %0d entries in the table", source_name(),
+                     offset < 0 ? "" : "+", offset, other_count + 2);
+    $display("cycle %0d: %s", env.cycle, what);
+    if (source < 2) begin
+      load = make_load();
+      void'(send(env, load));
+    end else begin
+      branch = avc_instr::arith(FU_ALU, EEW_32, 8);
+      void'(send(env, branch));
+    end
+    for (int i = 0; i < other_count; i++) begin
+      avc_instr other = avc_instr::arith(FU_ALU, EEW_8, 16);
+      other.hold_requests = source == 2;
+      others.push_back(other);
+      void'(send(env, other));
+    end
+    if (source == 2) begin
+      env.scalar.branch(branch.stag);
+      env.wait_dispatched(others.size() > 0 ? others[$] : branch);
+      env.wait_cycles(3);
+      decision = env.cycle + 1;
+      flush_tag = branch.stag;
+      flush_at = decision;
+    end else begin
+      env.wait_dispatched(others.size() > 0 ? others[$] : load);
+      decision = timing.decision(load.disp_cycle);
+      expect_true(env, env.cycle < decision + offset, {what, ": scenario missed, table filled too late"});
+    end
+    env.scalar.pause_until = decision + offset;
+    void'(send(env, target));
+    env.wait_cycles(30);
+    foreach (others[i]) others[i].hold_requests = 1'b0;
+    env.wait_idle();
+    flush_at = -1;
+    env.scalar.pause_until = 0;
+
+    // Decision cycle as the ports showed it
+    if (source < 2) begin
+      expect_true(env, load.event_cycle == decision + 1,
+                  $sformatf("%s: event in cycle %0d, predicted %0d", what, load.event_cycle, decision + 1));
+      if (source == 0) expect_record(env, load, RET_TRAPPED, 12, 32, what);
+      else expect_record(env, load, RET_TRIMMED, 0, 12, what);
+    end else begin
+      expect_survived(env, branch, what);
+    end
+    foreach (others[i]) expect_squashed(env, others[i], decision, what);
+
+    // Dispatched in or before X: killed and broadcast; after X: held off by the drain
+    if (target.disp_cycle <= decision) begin
+      if (target.disp_cycle == decision) hits++;
+      expect_squashed(env, target, decision, what);
+    end else begin
+      expect_true(env, target.disp_cycle >= decision + 1 + KILL_DRAIN,
+                  $sformatf("%s: target dispatched in %0d, inside the drain after the kill of %0d", what,
+                            target.disp_cycle, decision));
+      expect_survived(env, target, what);
+    end
+  endtask
+
+  // Full table whose head retires in X, so the target refills the head's slot in the kill cycle
+  task refill_scenario(avc_env env, int release_before);
+    avc_instr head = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr load = make_load();
+    avc_instr target = avc_instr::arith(FU_MAC, EEW_16, 48);
+    avc_instr others[$];
+    int decision;
+    string what;
+    what = $sformatf("%s on a full table, head released %0d cycles before X", source_name(), release_before);
+    $display("cycle %0d: %s", env.cycle, what);
+    head.hold_requests = 1'b1;
+    void'(send(env, head));
+    void'(send(env, load));
+    for (int i = 0; i < NUM_ENTRIES - 2; i++) begin
+      avc_instr other = avc_instr::arith(FU_PERM, EEW_8, 16);
+      others.push_back(other);
+      void'(send(env, other));
+    end
+    env.wait_dispatched(others[$]);
+    decision = timing.decision(load.disp_cycle);
+    env.scalar.pause_until = decision;
+    void'(send(env, target));
+    while (env.cycle < decision - release_before) env.wait_cycles(1);
+    head.hold_requests = 1'b0;
+    env.wait_idle();
+    env.scalar.pause_until = 0;
+
+    expect_survived(env, head, what);
+    expect_true(env, load.event_cycle == decision + 1,
+                $sformatf("%s: event in cycle %0d, predicted %0d", what, load.event_cycle, decision + 1));
+    foreach (others[i]) expect_squashed(env, others[i], decision, what);
+    if (target.disp_cycle <= decision) begin
+      if (target.disp_cycle == decision && head.ret_cycle - env.model.ret_lag == decision) begin
+        refills++;
+        expect_true(env, target.tag == head.tag,
+                    $sformatf("%s: target took tag %0d, the retiring head held %0d", what, target.tag, head.tag));
+      end
+      expect_squashed(env, target, decision, what);
+    end else begin
+      expect_survived(env, target, what);
+    end
+  endtask
+
+  virtual task run(avc_env env);
+    if (source < 2) begin
+      calibrate(env);
+      if (!timing.known()) begin
+        expect_true(env, 1'b0, "calibration measured nothing");
+        return;
+      end
+      figures.push_back($sformatf("%s decided %0d cycles after the settling report", source_name(),
+                                  timing.event_after_settle - 1));
+    end
+    scenario(env, 0, 1);
+    scenario(env, -1, 1);
+    scenario(env, 1, 1);
+    scenario(env, 0, 0);
+    scenario(env, 0, NUM_ENTRIES - 2);
+    if (source < 2) for (int d = 1; d <= 4; d++) refill_scenario(env, d);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, hits >= 3, $sformatf("kill and dispatch met in %0d scenarios", hits));
+    figures.push_back($sformatf("kill and dispatch met in %0d scenarios", hits));
+    if (source < 2) begin
+      expect_true(env, refills >= 1, "no scenario refilled the retiring head's slot in the kill cycle");
+      figures.push_back($sformatf("dispatch into the retiring head's slot in the kill cycle in %0d scenarios", refills));
+    end
+    print_figures(env);
+  endfunction
+endclass
+
+class avc_dir_kill_dispatch_trap_test extends avc_dir_kill_dispatch_test;
+  `avc_register_test(avc_dir_kill_dispatch_trap_test, "dir_kill_dispatch_trap")
+  function new();
+    source = 0;
+  endfunction
+endclass
+
+class avc_dir_kill_dispatch_trim_test extends avc_dir_kill_dispatch_test;
+  `avc_register_test(avc_dir_kill_dispatch_trim_test, "dir_kill_dispatch_trim")
+  function new();
+    source = 1;
+  endfunction
+endclass
+
+class avc_dir_kill_dispatch_flush_test extends avc_dir_kill_dispatch_test;
+  `avc_register_test(avc_dir_kill_dispatch_flush_test, "dir_kill_dispatch_flush")
+  function new();
+    source = 2;
+  endfunction
+endclass
+
+// Resumes with vstart at or above vl next to traps and trims
+class avc_dir_resume_vstart_ge_vl_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_resume_vstart_ge_vl_test, "dir_resume_vstart_ge_vl")
+
+  avc_instr resumed[$];
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.knobs.resume_past_vl_pct = 100;
+  endfunction
+
+  function avc_instr faulting_load(mem_mode_e mode, eew_e eew, int vl, int vstart, int fault);
+    avc_instr load = avc_instr::mem(FU_LOAD, mode, eew, vl, vstart);
+    if (fault > vstart) load.xlate_steps.push_back(avc_instr::xlate_range(vstart, fault - 1, 3));
+    load.xlate_steps.push_back(avc_instr::xlate_fault(fault, CAUSE_LOAD_PAGE, 64'h5000 + TVAL_W'(fault), 1));
+    return load;
+  endfunction
+
+  // An empty copy must retire at once, complete, with vstart 0 and its own vl
+  function void expect_empty(avc_env env, avc_instr instr, string what);
+    expect_record(env, instr, RET_COMPLETE, 0, instr.vl, what);
+    expect_true(env, count_reports(instr) == 0 && instr.group_mask == '0,
+                {what, ": translation or groups for an empty entry: ", instr.describe()});
+    resumed.push_back(instr);
+  endfunction
+
+  virtual task run(avc_env env);
+    // Trap at 20, resumed with vl cut to 16, then a younger load that traps at 3
+    begin
+      avc_instr load = faulting_load(MEM_UNIT, EEW_32, 32, 0, 20);
+      avc_instr copy = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 16, 20);
+      avc_instr next_load = faulting_load(MEM_STRIDED, EEW_32, 24, 0, 3);
+      avc_instr user = avc_instr::arith(FU_ALU, EEW_32, 24);
+      $display("cycle %0d: load resumed at 20 with vl 16, then a trap at 3", env.cycle);
+      void'(send(env, load));
+      env.wait_retired(load);
+      void'(send(env, copy));
+      void'(send(env, next_load));
+      void'(send(env, user));
+      env.wait_idle();
+      expect_event(env, load, ANS_TRAP, 20, 32, CAUSE_LOAD_PAGE, 64'h5014, "trap at 20");
+      expect_empty(env, copy, "load resumed at 20 with vl 16");
+      expect_true(env, copy.event_cycle < 0, "event for an empty entry");
+      expect_event(env, next_load, ANS_TRAP, 3, 24, CAUSE_LOAD_PAGE, 64'h5003, "trap at 3 behind an empty entry");
+      void'(expect_latency(env, next_load, report_cycle(next_load, 1'b1, 3), "trap at 3 behind an empty entry"));
+      expect_squashed(env, user, next_load.event_cycle - 1, "trap at 3 behind an empty entry");
+    end
+
+    // Empty store older than a trimming load
+    begin
+      avc_instr store = avc_instr::mem(FU_STORE, MEM_UNIT, EEW_16, 8, 8);
+      avc_instr load = faulting_load(MEM_FOF, EEW_16, 24, 0, 5);
+      avc_instr user = avc_instr::arith(FU_MAC, EEW_16, 24);
+      $display("cycle %0d: empty store ahead of a trim at 5", env.cycle);
+      void'(send(env, store));
+      void'(send(env, load));
+      void'(send(env, user));
+      env.wait_idle();
+      expect_empty(env, store, "store with vstart 8 and vl 8");
+      expect_event(env, load, ANS_TRIM, 0, 5, '0, '0, "trim at 5 behind an empty store");
+      expect_record(env, load, RET_TRIMMED, 0, 5, "trim at 5 behind an empty store");
+      expect_squashed(env, user, load.event_cycle - 1, "trim at 5 behind an empty store");
+    end
+
+    // Empty fault-only-first load, then one that faults at its vstart
+    begin
+      avc_instr empty = avc_instr::mem(FU_LOAD, MEM_FOF, EEW_8, 10, 10);
+      avc_instr load = faulting_load(MEM_FOF, EEW_8, 30, 10, 10);
+      $display("cycle %0d: empty fault-only-first load, then a fault at vstart 10", env.cycle);
+      void'(send(env, empty));
+      void'(send(env, load));
+      env.wait_idle();
+      expect_empty(env, empty, "fault-only-first load with vstart 10 and vl 10");
+      expect_event(env, load, ANS_TRIM, 0, 10, '0, '0, "fault at vstart 10");
+      expect_record(env, load, RET_TRIMMED, 0, 10, "fault at vstart 10");
+    end
+
+    // Arithmetic resumed at vl behind a trap is killed, then sent again
+    begin
+      avc_instr load = faulting_load(MEM_INDEXED, EEW_64, 16, 0, 7);
+      avc_instr at_vl = avc_instr::arith(FU_ALU, EEW_64, 16, 16);
+      avc_instr past_vl = avc_instr::arith(FU_PERM, EEW_64, 4, 9, GRP_SINGLE);
+      avc_instr again;
+      $display("cycle %0d: arithmetic with vstart at and past vl behind a trap", env.cycle);
+      void'(send(env, load));
+      void'(send(env, at_vl));
+      void'(send(env, past_vl));
+      env.wait_idle();
+      expect_squashed(env, at_vl, load.event_cycle - 1, "vstart 16 vl 16 behind a trap");
+      expect_squashed(env, past_vl, load.event_cycle - 1, "vstart 9 vl 4 behind a trap");
+      again = at_vl.clone();
+      void'(send(env, again));
+      env.wait_idle();
+      expect_empty(env, again, "vstart 16 vl 16 sent again");
+    end
+
+    // The scalar core resumes trapped loads with vl cut below vstart
+    env.scalar.resume = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      eew_e eew = eew_e'(i % 4);
+      avc_instr load = avc_instr::mem(FU_LOAD, i % 2 ? MEM_STRIDED : MEM_UNIT, eew,
+                                      urange(8, min2(64, MAX_GROUPS * elems_per_group(eew))));
+      load.fault_elem = urange(1, load.evl - 1);
+      $display("cycle %0d: %s faults at %0d and is resumed past vl", env.cycle, load.describe(), load.fault_elem);
+      void'(send(env, load));
+      void'(send(env, avc_instr::arith(FU_ALU, EEW_32, 8)));
+      env.wait_idle();
+      expect_record(env, load, RET_TRAPPED, load.fault_elem, load.vl, "trap before a resume past vl");
+      expect_true(env, load.refetch != null, {"no resumed copy of ", load.describe()});
+      if (load.refetch != null) begin
+        expect_true(env, load.refetch.vstart >= load.refetch.vl,
+                    {"resumed copy not past vl: ", load.refetch.describe()});
+        expect_empty(env, load.refetch, "copy resumed past vl");
+      end
+    end
+    env.scalar.resume = 1'b0;
+  endtask
+
+  virtual function void final_check(avc_env env);
+    figures.push_back($sformatf("%0d empty entries retired complete", resumed.size()));
+    print_figures(env);
+  endfunction
+endclass
+
+// Trap at the head of a full table with its lower groups still owed
+class avc_dir_reserved_slot_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_reserved_slot_test, "dir_reserved_slot")
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.knobs.stag_gap_max = 1;
+    env.knobs.stall_cycles = 1000;
+  endfunction
+
+  // Groups of instr granted before cycle limit
+  function int grants_before(avc_instr instr, int limit);
+    int count;
+    foreach (grant_cycles[i])
+      if (grant_cycles[i] > instr.disp_cycle && grant_cycles[i] < limit && grant_tags[i] == instr.tag) count++;
+    return count;
+  endfunction
+
+  // Full table behind a load whose granted lower groups wait for the partial group at the stop
+  task in_flight(avc_env env);
+    avc_instr head = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_8, 256);
+    avc_instr behind[$];
+    avc_dir_record r;
+    int settle;
+    int ready;
+    int granted = 0;
+    string what = "full table, lower groups granted and in flight at the trap";
+    $display("cycle %0d: %s", env.cycle, what);
+    head.cpl_order = '{6, 0, 1, 2, 3, 4, 5};
+    head.xlate_steps.push_back(avc_instr::xlate_range(0, 199, 24));
+    head.xlate_steps.push_back(avc_instr::xlate_fault(200, CAUSE_LOAD_ACCESS, 64'hc8, 4));
+    r = send(env, head);
+    for (int i = 0; i < NUM_ENTRIES - 1; i++) begin
+      avc_instr other = avc_instr::arith(FU_MAC, EEW_16, 16);
+      behind.push_back(other);
+      void'(send(env, other));
+    end
+    env.wait_idle();
+    settle = report_cycle(head, 1'b1, 200);
+    ready = ready_from(head.event_cycle);
+    for (int k = 0; k < 6; k++) if (r.grant[k] < head.event_cycle) granted++;
+    expect_true(env, granted >= 2 && behind[$].disp_cycle < settle,
+                $sformatf("scenario missed: %0d groups granted before the event, table full in %0d, settled in %0d",
+                          granted, behind[$].disp_cycle, settle));
+    expect_event(env, head, ANS_TRAP, 200, 256, CAUSE_LOAD_ACCESS, 64'hc8, what);
+    void'(expect_latency(env, head, settle, what));
+    expect_record(env, head, RET_TRAPPED, 200, 256, what);
+    foreach (behind[i]) expect_squashed(env, behind[i], head.event_cycle - 1, what);
+    expect_true(env, ready != NEVER && ready - head.event_cycle <= 16,
+                $sformatf("%s: o_disp_ready high %0d cycles after the trap event", what, ready - head.event_cycle));
+    figures.push_back($sformatf("%s: %0d groups in flight, table empty and accepting %0d cycles after the event, record %0d cycles after it",
+                                what, granted, ready - head.event_cycle, head.ret_cycle - head.event_cycle));
+  endtask
+
+  virtual task run(avc_env env);
+    avc_instr head;
+    avc_instr behind[$];
+    avc_instr fresh[$];
+    avc_instr extra;
+    int settle;
+    int ready;
+    int retire;
+
+    in_flight(env);
+
+    // Full table behind a load that faults at 200 with no group written yet
+    head = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_8, 256);
+    head.hold_requests = 1'b1;
+    head.xlate_steps.push_back(avc_instr::xlate_range(0, 199, 30));
+    head.xlate_steps.push_back(avc_instr::xlate_fault(200, CAUSE_LOAD_PAGE, 64'hc8, 1));
+    $display("cycle %0d: full table behind a load that faults at 200", env.cycle);
+    void'(send(env, head));
+    for (int i = 0; i < NUM_ENTRIES - 1; i++) begin
+      avc_instr other = avc_instr::arith(FU_ALU, EEW_32, 8);
+      other.hold_requests = 1'b1;
+      behind.push_back(other);
+      void'(send(env, other));
+    end
+    while (head.event_cycle < 0 && !head.squashed) env.wait_cycles(1);
+    env.wait_cycles(1);
+    settle = report_cycle(head, 1'b1, 200);
+    expect_true(env, behind[$].disp_cycle < settle,
+                $sformatf("scenario missed: table full in cycle %0d, fault settled in %0d", behind[$].disp_cycle,
+                          settle));
+    expect_event(env, head, ANS_TRAP, 200, 256, CAUSE_LOAD_PAGE, 64'hc8, "trap at 200 on a full table");
+    void'(expect_latency(env, head, settle, "trap at 200 on a full table"));
+    foreach (behind[i]) expect_squashed(env, behind[i], head.event_cycle - 1, "entry behind the trap");
+
+    // Fifteen new entries fit beside the reserved entry; the sixteenth waits for its retirement
+    for (int i = 0; i < NUM_ENTRIES - 1; i++) begin
+      avc_instr other = avc_instr::arith(i % 2 ? FU_MAC : FU_ALU, EEW_32, 32);
+      fresh.push_back(other);
+      void'(send(env, other));
+    end
+    extra = avc_instr::arith(FU_PERM, EEW_32, 8);
+    void'(send(env, extra));
+    env.wait_dispatched(fresh[$]);
+    env.wait_cycles(30);
+    expect_true(env, !extra.dispatched, "sixteenth entry dispatched while the reserved slot is held");
+    head.hold_requests = 1'b0;
+    env.wait_idle();
+
+    ready = ready_from(head.event_cycle);
+    retire = head.ret_cycle - env.model.ret_lag;
+    figures.push_back($sformatf("table empty and accepting %0d cycles after the trap event (%0d after the settling report)",
+                                ready - head.event_cycle, ready - settle));
+    expect_true(env, ready != NEVER && ready - head.event_cycle <= 16,
+                $sformatf("o_disp_ready high %0d cycles after the trap event", ready - head.event_cycle));
+    expect_true(env, fresh[0].disp_cycle <= head.event_cycle + 16,
+                $sformatf("first new entry dispatched %0d cycles after the trap event",
+                          fresh[0].disp_cycle - head.event_cycle));
+    expect_record(env, head, RET_TRAPPED, 200, 256, "reserved entry");
+    expect_true(env, fresh[$].disp_cycle < retire && extra.disp_cycle >= retire,
+                $sformatf("fifteenth new entry dispatched in %0d, sixteenth in %0d, reserved entry retired in %0d",
+                          fresh[$].disp_cycle, extra.disp_cycle, retire));
+    begin
+      int waiting = 0;
+      foreach (fresh[i]) begin
+        avc_dir_record r = probe.find(fresh[i]);
+        if (r != null && r.first_req[0] < retire) waiting++;
+        expect_true(env, grants_before(fresh[i], retire + 1) == 0,
+                    $sformatf("new entry %s granted before the reserved entry retired in %0d", fresh[i].describe(),
+                              retire));
+        expect_true(env, fresh[i].ret_cycle > head.ret_cycle, {"new entry retired before the reserved one: ",
+                                                                fresh[i].describe()});
+      end
+      expect_true(env, waiting >= 2, $sformatf("scenario missed: %0d new entries requested before the reserved entry retired",
+                                               waiting));
+      figures.push_back($sformatf("%0d new entries requested and waited for the reserved entry", waiting));
+    end
+    foreach (fresh[i]) expect_survived(env, fresh[i], "new entry behind the reserved slot");
+    expect_survived(env, extra, "sixteenth new entry");
+
+    // A second decided entry waits at the head until the reserved slot is free
+    begin
+      avc_instr first = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 64);
+      avc_instr second = avc_instr::mem(FU_LOAD, MEM_STRIDED, EEW_32, 32);
+      avc_instr user = avc_instr::arith(FU_ALU, EEW_32, 32);
+      $display("cycle %0d: second decided entry behind the reserved slot", env.cycle);
+      first.hold_requests = 1'b1;
+      first.xlate_steps.push_back(avc_instr::xlate_range(0, 29, 4));
+      first.xlate_steps.push_back(avc_instr::xlate_fault(30, CAUSE_LOAD_ACCESS, 64'h30, 1));
+      second.hold_requests = 1'b1;
+      second.xlate_steps.push_back(avc_instr::xlate_range(0, 4, 2));
+      second.xlate_steps.push_back(avc_instr::xlate_fault(5, CAUSE_LOAD_PAGE, 64'h5, 1));
+      void'(send(env, first));
+      env.wait_dispatched(first);
+      while (first.event_cycle < 0) env.wait_cycles(1);
+      void'(send(env, second));
+      void'(send(env, user));
+      while (second.event_cycle < 0 && !second.squashed) env.wait_cycles(1);
+      env.wait_cycles(20);
+      expect_true(env, !first.retired && !second.retired, "an entry retired while the first still owes groups");
+      first.hold_requests = 1'b0;
+      env.wait_retired(first);
+      env.wait_cycles(20);
+      expect_true(env, !second.retired, "second decided entry retired with its groups held");
+      second.hold_requests = 1'b0;
+      env.wait_idle();
+      expect_record(env, first, RET_TRAPPED, 30, 64, "first decided entry");
+      expect_record(env, second, RET_TRAPPED, 5, 32, "second decided entry");
+      expect_event(env, second, ANS_TRAP, 5, 32, CAUSE_LOAD_PAGE, 64'h5, "second decided entry");
+      expect_true(env, second.event_cycle < first.ret_cycle,
+                  $sformatf("second event in %0d, first record in %0d", second.event_cycle, first.ret_cycle));
+      void'(expect_latency(env, second, report_cycle(second, 1'b1, 5), "trap while the reserved slot is held"));
+      expect_squashed(env, user, second.event_cycle - 1, "entry behind the second trap");
+    end
+  endtask
+
+  virtual function void final_check(avc_env env);
+    print_figures(env);
+  endfunction
+endclass
+
+// Trap latency behind answered arithmetic entries and with two reports in one cycle
+class avc_dir_trap_behind_arith_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_trap_behind_arith_test, "dir_trap_behind_arith")
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+  endfunction
+
+  // Count held arithmetic entries, then M whose fault settles with a pair of reports
+  task behind_run(avc_env env, int count);
+    avc_instr run_q[$];
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_16, 64);
+    avc_xlate_step step;
+    string what;
+    what = $sformatf("trap behind %0d answered arithmetic entries", count);
+    $display("cycle %0d: %s", env.cycle, what);
+    for (int i = 0; i < count; i++) begin
+      avc_instr other = avc_instr::arith(op_class_e'(FU_MAC + i % 3), EEW_32, 16);
+      other.hold_requests = 1'b1;
+      run_q.push_back(other);
+      void'(send(env, other));
+    end
+    load.xlate_steps.push_back(avc_instr::xlate_range(0, 11, count + 8));
+    step = avc_instr::xlate_fault(12, CAUSE_LOAD_PAGE, 64'h12, 0);
+    step.same_cycle = 1'b1;
+    load.xlate_steps.push_back(step);
+    void'(send(env, load));
+    while (load.event_cycle < 0) env.wait_cycles(1);
+    foreach (run_q[i]) begin
+      expect_true(env, run_q[i].ans_cycle >= 0 && run_q[i].ans_cycle < report_cycle(load, 1'b1, 12),
+                  $sformatf("scenario missed: %s answered in %0d", run_q[i].describe(), run_q[i].ans_cycle));
+      run_q[i].hold_requests = 1'b0;
+    end
+    env.wait_idle();
+    expect_event(env, load, ANS_TRAP, 12, 64, CAUSE_LOAD_PAGE, 64'h12, what);
+    void'(expect_latency(env, load, report_cycle(load, 1'b1, 12), what));
+    foreach (run_q[i]) expect_survived(env, run_q[i], what);
+  endtask
+
+  virtual task run(avc_env env);
+    int counts[$];
+    counts = '{0, 1, 4, 8, 14, 15};
+    foreach (counts[i]) behind_run(env, counts[i]);
+
+    // Older load cleared last by two reports in one cycle, M settled long before
+    begin
+      avc_instr older = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 32);
+      avc_instr load = avc_instr::mem(FU_LOAD, MEM_INDEXED, EEW_32, 24);
+      avc_instr run_q[$];
+      avc_xlate_step step;
+      int trigger;
+      string what = "trap after two reports clear the older load";
+      $display("cycle %0d: %s", env.cycle, what);
+      older.xlate_steps.push_back(avc_instr::xlate_range(16, 31, 30));
+      step = avc_instr::xlate_range(0, 15, 0);
+      step.same_cycle = 1'b1;
+      older.xlate_steps.push_back(step);
+      void'(send(env, older));
+      for (int i = 0; i < 10; i++) begin
+        avc_instr other = avc_instr::arith(FU_ALU, EEW_32, 8);
+        run_q.push_back(other);
+        void'(send(env, other));
+      end
+      load.xlate_steps.push_back(avc_instr::xlate_range(0, 3, 2));
+      load.xlate_steps.push_back(avc_instr::xlate_fault(4, CAUSE_LOAD_ACCESS, 64'h4, 1));
+      void'(send(env, load));
+      env.wait_idle();
+      trigger = report_cycle(older, 1'b0, 0);
+      expect_true(env, report_cycle(load, 1'b1, 4) < trigger, {what, ": scenario missed, M settled late"});
+      expect_event(env, load, ANS_TRAP, 4, 24, CAUSE_LOAD_ACCESS, 64'h4, what);
+      void'(expect_latency(env, load, trigger, what));
+    end
+
+    // Fault settled by two clears in one cycle
+    begin
+      avc_instr load = avc_instr::mem(FU_LOAD, MEM_STRIDED, EEW_8, 100);
+      avc_xlate_step step;
+      string what = "trap settled by two clears in one cycle";
+      $display("cycle %0d: %s", env.cycle, what);
+      for (int i = 0; i < 6; i++) void'(send(env, avc_instr::arith(FU_MAC, EEW_8, 100)));
+      load.xlate_steps.push_back(avc_instr::xlate_fault(20, CAUSE_LOAD_PAGE, 64'h20, 3));
+      load.xlate_steps.push_back(avc_instr::xlate_range(0, 9, 5));
+      step = avc_instr::xlate_range(10, 19, 0);
+      step.same_cycle = 1'b1;
+      load.xlate_steps.push_back(step);
+      void'(send(env, load));
+      env.wait_idle();
+      expect_event(env, load, ANS_TRAP, 20, 100, CAUSE_LOAD_PAGE, 64'h20, what);
+      void'(expect_latency(env, load, report_cycle(load, 1'b0, 10), what));
+    end
+  endtask
+
+  virtual function void final_check(avc_env env);
+    figures.push_back($sformatf("largest trap latency in the model: %0d", env.model.max_trap_latency));
+    print_figures(env);
+  endfunction
+endclass
+
+// Segment loads and stores with a fault inside a segment group
+class avc_dir_segment_fault_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_segment_fault_test, "dir_segment_fault")
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+  endfunction
+
+  // Requests held until after the event, so every grant sees the stop
+  task segment_case(avc_env env, op_class_e cls, eew_e eew, int nf, int vl, int fault, bit hold);
+    avc_instr instr = avc_instr::mem(cls, MEM_UNIT, eew, vl, 0, nf);
+    avc_instr user = avc_instr::arith(FU_ALU, eew, vl);
+    logic [CAUSE_W-1:0] cause = cls == FU_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    logic [TVAL_W-1:0] tval = 64'h0000_0100_0000_0000 | TVAL_W'(fault);
+    int elems = elems_per_group(eew);
+    string what;
+    what = $sformatf("segment %s nf %0d eew %0d vl %0d, fault at segment %0d%s", cls.name(), nf, 8 << int'(eew),
+                     vl, fault, hold ? ", requests after the event" : "");
+    $display("cycle %0d: %s", env.cycle, what);
+    instr.hold_requests = hold;
+    if (fault > 0) instr.xlate_steps.push_back(avc_instr::xlate_range(0, fault - 1, hold ? 4 : 12));
+    instr.xlate_steps.push_back(avc_instr::xlate_fault(fault, cause, tval, 1));
+    if (fault + 1 < instr.evl) instr.xlate_steps.push_back(avc_instr::xlate_range(fault + 1, instr.evl - 1, 1));
+    void'(send(env, instr));
+    void'(send(env, user));
+    if (hold) begin
+      while (instr.event_cycle < 0) env.wait_cycles(1);
+      env.wait_cycles(2);
+      instr.hold_requests = 1'b0;
+    end
+    env.wait_idle();
+
+    expect_event(env, instr, ANS_TRAP, fault, vl, cause, tval, what);
+    expect_record(env, instr, RET_TRAPPED, fault, vl, what);
+    expect_squashed(env, user, instr.event_cycle - 1, what);
+
+    // Per-field stop: element group g of every field below the fault, limit f after the event
+    foreach (grant_cycles[i]) begin
+      int group;
+      if (grant_tags[i] != instr.tag || grant_cycles[i] <= instr.disp_cycle || grant_cycles[i] >= instr.ret_cycle)
+        continue;
+      group = grant_groups[i];
+      if (grant_cycles[i] >= instr.event_cycle) begin
+        expect_true(env, group * elems < fault && grant_limits[i] == fault,
+                    $sformatf("%s: element group %0d field %0d granted in %0d with limit %0d", what, group,
+                              grant_fields[i], grant_cycles[i], grant_limits[i]));
+      end else begin
+        expect_true(env, grant_limits[i] == instr.evl,
+                    $sformatf("%s: limit %0d before the event for element group %0d", what, grant_limits[i], group));
+      end
+    end
+    if (hold) begin
+      avc_dir_record r = probe.find(instr);
+      for (int k = 0; k < MAX_GROUPS; k++) begin
+        bit below = instr.group_mask[k] && (k / nf) * elems < fault;
+        expect_true(env, r != null && (r.grant[k] != NEVER) == below,
+                    $sformatf("%s: group %0d (element group %0d field %0d) granted %0b", what, k, k / nf, k % nf,
+                              r != null && r.grant[k] != NEVER));
+      end
+    end
+
+    // Store release stops at the fault
+    if (cls == FU_STORE) begin
+      int highest = max_release(instr);
+      expect_true(env, highest <= fault && (fault == 0 || highest == fault),
+                  $sformatf("%s: highest release limit %0d, fault at %0d", what, highest, fault));
+    end
+  endtask
+
+  virtual task run(avc_env env);
+    segment_case(env, FU_LOAD, EEW_32, 2, 24, 13, 1'b1);
+    segment_case(env, FU_LOAD, EEW_64, 4, 8, 4, 1'b1);
+    segment_case(env, FU_LOAD, EEW_8, 3, 64, 40, 1'b0);
+    segment_case(env, FU_LOAD, EEW_16, 2, 20, 0, 1'b1);
+    segment_case(env, FU_STORE, EEW_16, 2, 40, 20, 1'b1);
+    segment_case(env, FU_STORE, EEW_32, 3, 16, 5, 1'b0);
+    segment_case(env, FU_STORE, EEW_8, 8, 32, 31, 1'b1);
+    segment_case(env, FU_STORE, EEW_64, 2, 12, 0, 1'b0);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    print_figures(env);
+  endfunction
+endclass
+
+// No store element at or past the trap point is released
+class avc_dir_store_trap_release_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_store_trap_release_test, "dir_store_trap_release")
+
+  avc_instr trapped[$];
+  int stops[$];
+  avc_instr younger[$];
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+  endfunction
+
+  task store_case(avc_env env, eew_e eew, int vl, int vstart, int fault, bit above_first, bit with_neighbours);
+    avc_instr store = avc_instr::mem(FU_STORE, MEM_UNIT, eew, vl, vstart);
+    avc_instr older_store;
+    avc_instr younger_store = avc_instr::mem(FU_STORE, MEM_STRIDED, eew, vl);
+    logic [TVAL_W-1:0] tval = 64'h0000_0200_0000_0000 | TVAL_W'(fault);
+    string what;
+    what = $sformatf("store eew %0d vl %0d vstart %0d, fault at %0d%s", 8 << int'(eew), vl, vstart, fault,
+                     above_first ? ", elements above it cleared first" : "");
+    $display("cycle %0d: %s", env.cycle, what);
+    if (above_first && fault + 1 < vl) store.xlate_steps.push_back(avc_instr::xlate_range(fault + 1, vl - 1, 3));
+    if (fault > vstart) store.xlate_steps.push_back(avc_instr::xlate_range(vstart, fault - 1, 3));
+    store.xlate_steps.push_back(avc_instr::xlate_fault(fault, CAUSE_STORE_ACCESS, tval, 4));
+    if (!above_first && fault + 1 < vl) store.xlate_steps.push_back(avc_instr::xlate_range(fault + 1, vl - 1, 1));
+    if (with_neighbours) begin
+      older_store = avc_instr::mem(FU_STORE, MEM_UNIT, eew, vl);
+      void'(send(env, older_store));
+    end
+    void'(send(env, store));
+    if (with_neighbours) void'(send(env, younger_store));
+    env.wait_idle();
+
+    expect_event(env, store, ANS_TRAP, fault, vl, CAUSE_STORE_ACCESS, tval, what);
+    expect_record(env, store, RET_TRAPPED, fault, vl, what);
+    trapped.push_back(store);
+    stops.push_back(fault);
+    if (with_neighbours) begin
+      expect_survived(env, older_store, what);
+      expect_true(env, max_release(older_store) == vl, $sformatf("%s: older store released to %0d", what,
+                                                             max_release(older_store)));
+      expect_squashed(env, younger_store, store.event_cycle - 1, what);
+      younger.push_back(younger_store);
+    end
+  endtask
+
+  virtual task run(avc_env env);
+    store_case(env, EEW_32, 64, 0, 30, 1'b0, 1'b1);
+    store_case(env, EEW_8, 200, 0, 40, 1'b1, 1'b0);
+    store_case(env, EEW_16, 50, 10, 10, 1'b1, 1'b1);
+    store_case(env, EEW_64, 32, 0, 0, 1'b0, 1'b0);
+    store_case(env, EEW_8, 256, 0, 255, 1'b0, 1'b1);
+    store_case(env, EEW_32, 8, 3, 7, 1'b1, 1'b0);
+  endtask
+
+  // Checked over the whole run, every update of every trapped store
+  virtual function void final_check(avc_env env);
+    foreach (trapped[i]) begin
+      avc_instr store = trapped[i];
+      int highest = max_release(store);
+      figures.push_back($sformatf("store trapped at %0d released up to %0d", stops[i], highest));
+      expect_true(env, highest <= stops[i], $sformatf("store %s released to %0d past its trap point %0d",
+                                                       store.describe(), highest, stops[i]));
+      if (stops[i] > store.vstart)
+        expect_true(env, highest == stops[i], $sformatf("store %s released only to %0d, trap point %0d",
+                                                         store.describe(), highest, stops[i]));
+    end
+    foreach (younger[i])
+      expect_true(env, max_release(younger[i]) < 0, {"killed younger store released: ", younger[i].describe()});
+    print_figures(env);
+  endfunction
+endclass
+
+// A kill inside an open drain window starts the window again
+class avc_dir_drain_restart_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_drain_restart_test, "dir_drain_restart")
+
+  bit flush_armed;
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.scalar.resolve_auto = 1'b0;
+    env.knobs.junk_pct = 60;
+  endfunction
+
+  // o_disp_ready low from first to last, high in the cycle after
+  function void expect_window(avc_env env, int first, int last, string what);
+    int low_cycles;
+    for (int c = first; c <= last; c++) if (ready_seen.exists(c) && !ready_seen[c]) low_cycles++;
+    expect_true(env, low_cycles == last - first + 1 && ready_seen.exists(last + 1) && ready_seen[last + 1],
+                $sformatf("%s: o_disp_ready low in %0d of cycles %0d to %0d, %0b in %0d", what, low_cycles, first,
+                          last, ready_seen.exists(last + 1) && ready_seen[last + 1], last + 1));
+    figures.push_back($sformatf("%s: dispatch held from %0d to %0d", what, first, last));
+  endfunction
+
+  function void resolve_all(avc_env env, avc_instr list[$]);
+    env.scalar.resolve_to(list[$].stag);
+    foreach (list[i]) list[i].hold_requests = 1'b0;
+  endfunction
+
+  // Two flushes, the second gap cycles after the first; the second kills nothing when empty_second
+  task two_flushes(avc_env env, int gap, bit empty_second);
+    avc_instr list[$];
+    avc_instr late;
+    int first;
+    string what;
+    what = $sformatf("second flush %0d cycles after the first%s", gap, empty_second ? ", killing nothing" : "");
+    $display("cycle %0d: %s", env.cycle, what);
+    for (int i = 0; i < 6; i++) begin
+      avc_instr other = i % 2 ? avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 16) : avc_instr::arith(FU_ALU, EEW_32, 16);
+      other.hold_requests = 1'b1;
+      list.push_back(other);
+      void'(send(env, other));
+    end
+    env.wait_dispatched(list[$]);
+    env.wait_cycles(8);
+    first = env.cycle;
+    env.scalar.flush(list[3].stag);
+    env.wait_cycles(gap);
+    env.scalar.flush(empty_second ? list[3].stag : list[1].stag);
+    late = avc_instr::arith(FU_MAC, EEW_32, 8);
+    void'(send(env, late));
+    env.wait_dispatched(late);
+    env.wait_cycles(2);
+    list.push_back(late);
+    resolve_all(env, list);
+    env.wait_idle();
+
+    expect_squashed(env, list[4], first, what);
+    expect_squashed(env, list[5], first, what);
+    if (empty_second) begin
+      expect_window(env, first + 1, first + KILL_DRAIN, what);
+      expect_true(env, kill_index(first + gap + 1) < 0, {what, ": kill broadcast for a flush that kills nothing"});
+    end else begin
+      expect_squashed(env, list[2], first + gap, what);
+      expect_squashed(env, list[3], first + gap, what);
+      expect_window(env, first + 1, first + gap + KILL_DRAIN, what);
+    end
+    expect_true(env, late.disp_cycle == ready_from(first + 1),
+                $sformatf("%s: waiting instruction dispatched in %0d, first ready cycle %0d", what, late.disp_cycle,
+                          ready_from(first + 1)));
+  endtask
+
+  // Trap kill, then a flush older than M in the cycle after the event
+  task trap_then_flush(avc_env env);
+    avc_instr branch = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 32);
+    avc_instr list[$];
+    avc_instr late;
+    int decision;
+    string what = "flush older than M one cycle after its trap event";
+    $display("cycle %0d: %s", env.cycle, what);
+    load.xlate_steps.push_back(avc_instr::xlate_range(0, 5, 6));
+    load.xlate_steps.push_back(avc_instr::xlate_fault(6, CAUSE_LOAD_PAGE, 64'h6, 1));
+    void'(send(env, branch));
+    void'(send(env, load));
+    for (int i = 0; i < 3; i++) begin
+      avc_instr other = avc_instr::arith(FU_MAC, EEW_32, 16);
+      list.push_back(other);
+      void'(send(env, other));
+    end
+    flush_tag = branch.stag;
+    flush_armed = 1'b1;
+    while (load.event_cycle < 0) env.wait_cycles(1);
+    decision = load.event_cycle - 1;
+    late = avc_instr::arith(FU_PERM, EEW_32, 8);
+    void'(send(env, late));
+    env.wait_dispatched(late);
+    env.wait_cycles(2);
+    list.push_front(branch);
+    list.push_back(late);
+    resolve_all(env, list);
+    env.wait_idle();
+    flush_at = -1;
+
+    foreach (list[i]) if (i > 0 && i < 4) expect_squashed(env, list[i], decision, what);
+    expect_squashed(env, load, decision + 2, what);
+    expect_window(env, decision + 1, decision + 2 + KILL_DRAIN, what);
+    expect_true(env, late.disp_cycle == decision + 3 + KILL_DRAIN,
+                $sformatf("%s: waiting instruction dispatched in %0d", what, late.disp_cycle));
+  endtask
+
+  // The flush goes out one cycle after the event, chosen from observe
+  virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    if (out.ans_event_valid === 1'b1 && flush_armed) begin
+      flush_at = env.cycle + 1;
+      flush_armed = 1'b0;
+    end
+    super.observe(env, in, out);
+  endfunction
+
+  virtual task run(avc_env env);
+    two_flushes(env, 2, 1'b0);
+    two_flushes(env, 1, 1'b0);
+    two_flushes(env, KILL_DRAIN, 1'b0);
+    two_flushes(env, 2, 1'b1);
+    trap_then_flush(env);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    print_figures(env);
+  endfunction
+endclass
+
+// One illegal input for the protocol error test
+class avc_dir_injection;
+  string name;
+  err_bit_e kind;
+  int port_kind;
+  vcu_tag_t tag;
+  int group;
+  int field;
+  int lo;
+  int hi;
+  bit fault;
+  scalar_tag_t stag;
+  int cycle = -1;
+endclass
+
+// Protocol errors: sticky bits set, the inputs dropped, other entries unaffected
+class avc_dir_protocol_errors_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_protocol_errors_test, "dir_protocol_errors")
+
+  avc_dir_injection pending[$];
+  avc_dir_injection done[$];
+  avc_env env_ref;
+
+  localparam int PORT_CPL = 0;
+  localparam int PORT_REQ = 1;
+  localparam int PORT_XLATE = 2;
+  localparam int PORT_FLUSH = 3;
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.scalar.resolve_auto = 1'b0;
+    env_ref = env;
+  endfunction
+
+  function void inject(string name, err_bit_e kind, int port_kind, vcu_tag_t tag, int group = 0, int field = 0,
+                       int lo = 0, int hi = 0, bit fault = 1'b0);
+    avc_dir_injection item = new();
+    item.name = name;
+    item.kind = kind;
+    item.port_kind = port_kind;
+    item.tag = tag;
+    item.group = group;
+    item.field = field;
+    item.lo = lo;
+    item.hi = hi;
+    item.fault = fault;
+    env_ref.model.expect_err_bits[kind] = 1'b1;
+    pending.push_back(item);
+  endfunction
+
+  // A tag no entry holds and dispatch will not take next
+  function vcu_tag_t free_tag(avc_env env);
+    for (int t = NUM_ENTRIES - 1; t >= 0; t--)
+      if (env.model.by_tag[t] == null && t != env.model.next_tag && t != (env.model.next_tag + 1) % NUM_ENTRIES)
+        return vcu_tag_t'(t);
+    $fatal(1, "no free tag for an injection");
+  endfunction
+
+  task wait_injected(avc_env env);
+    while (pending.size() > 0) env.wait_cycles(1);
+    env.wait_cycles(4);
+  endtask
+
+  // Put the next illegal input on a port the models leave idle in this cycle
+  virtual function void drive(avc_env env, ref avc_in_t in);
+    avc_dir_injection item;
+    if (pending.size() == 0) return;
+    item = pending[0];
+    case (item.port_kind)
+      PORT_CPL: begin
+        int fu = -1;
+        for (int f = NUM_FUS - 1; f >= 0; f--) if (in.cpl_valid[f] !== 1'b1 && fu < 0) fu = f;
+        if (item.kind == ERR_DUP_COMPLETE || item.kind == ERR_GROUP_RANGE)
+          fu = in.cpl_valid[int'(env.model.by_tag[item.tag].disp.op_class)] === 1'b1 ? -1 :
+              int'(env.model.by_tag[item.tag].disp.op_class);
+        if (fu < 0) return;
+        in.cpl_valid[fu] = 1'b1;
+        in.cpl[fu].tag = item.tag;
+        in.cpl[fu].group = GROUP_W'(item.group);
+        in.cpl[fu].field = FIELD_W'(item.field);
+        in.cpl[fu].fflags = '1;
+        in.cpl[fu].vxsat = 1'b1;
+      end
+      PORT_REQ: begin
+        int fu = item.kind == ERR_GROUP_RANGE ? int'(env.model.by_tag[item.tag].disp.op_class) : FU_PERM;
+        if (in.wr_req_valid[fu] === 1'b1) return;
+        in.wr_req_valid[fu] = 1'b1;
+        in.wr_req[fu].tag = item.tag;
+        in.wr_req[fu].group = GROUP_W'(item.group);
+        in.wr_req[fu].field = FIELD_W'(item.field);
+      end
+      PORT_XLATE: begin
+        int port = in.xlate_valid[0] !== 1'b1 ? 0 : (in.xlate_valid[1] !== 1'b1 ? 1 : -1);
+        if (port < 0) return;
+        in.xlate_valid[port] = 1'b1;
+        in.xlate[port].tag = item.tag;
+        in.xlate[port].fault = item.fault;
+        in.xlate[port].lo = ELEM_W'(item.lo);
+        in.xlate[port].hi = ELEM_W'(item.hi);
+        in.xlate[port].cause = item.fault ? CAUSE_LOAD_PAGE : '0;
+        in.xlate[port].tval = 64'hdead;
+      end
+      default: begin
+        if (in.flush_valid === 1'b1) return;
+        in.flush_valid = 1'b1;
+        in.flush_stag = item.stag;
+      end
+    endcase
+    item.cycle = env.cycle;
+    done.push_back(item);
+    void'(pending.pop_front());
+  endfunction
+
+  virtual task run(avc_env env);
+    avc_instr store = avc_instr::mem(FU_STORE, MEM_UNIT, EEW_32, 16);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 20, 4);
+    avc_instr alu = avc_instr::arith(FU_ALU, EEW_32, 16);
+    avc_instr perm = avc_instr::arith(FU_PERM, EEW_32, 8);
+    avc_instr first = avc_instr::arith(FU_MAC, EEW_32, 8);
+    avc_instr second = avc_instr::arith(FU_MAC, EEW_32, 8);
+    avc_instr young = avc_instr::arith(FU_ALU, EEW_16, 16);
+    avc_instr all[$];
+    vcu_tag_t tag;
+
+    // Silence the design's protocol assertions that these inputs fire on purpose
+    $display("cycle %0d: protocol assertions off: u_completion a_report_free a_dup_complete a_group_range, u_write_grant a_request_not_free a_request_in_range, u_xlate_track a_xlate_not_free a_xlate_in_range, u_squash a_flush_not_resolved",
+             env.cycle);
+    $assertoff(0, tb.dut.u_completion.a_report_free);
+    $assertoff(0, tb.dut.u_completion.a_dup_complete);
+    $assertoff(0, tb.dut.u_completion.a_group_range);
+    $assertoff(0, tb.dut.u_write_grant.a_request_not_free);
+    $assertoff(0, tb.dut.u_write_grant.a_request_in_range);
+    $assertoff(0, tb.dut.u_xlate_track.a_xlate_not_free);
+    $assertoff(0, tb.dut.u_xlate_track.a_xlate_in_range);
+    $assertoff(0, tb.dut.u_squash.a_flush_not_resolved);
+
+    // Live entries that the errors must leave alone
+    $display("cycle %0d: live entries for the error injections", env.cycle);
+    first.hold_requests = 1'b1;
+    second.hold_requests = 1'b1;
+    alu.hold_requests = 1'b1;
+    perm.hold_requests = 1'b1;
+    load.xlate_hold = 1'b1;
+    load.xlate_steps.push_back(avc_instr::xlate_range(11, 19, 0));
+    load.xlate_steps.push_back(avc_instr::xlate_range(4, 10, 30));
+    all = '{first, second, store, load, alu, perm, young};
+    void'(send(env, first));
+    void'(send(env, second));
+    env.wait_dispatched(second);
+    env.scalar.resolve_to(second.stag);
+    for (int i = 2; i < all.size(); i++) void'(send(env, all[i]));
+    env.wait_dispatched(young);
+    while (probe.find(store).cpl[0] == NEVER) env.wait_cycles(1);
+    env.wait_cycles(3);
+
+    // Reports and requests for a free entry outside a drain window
+    $display("cycle %0d: completion and request for a free entry", env.cycle);
+    tag = free_tag(env);
+    inject("completion for a free entry", ERR_REPORT_FREE, PORT_CPL, tag, 0, 0);
+    inject("request for a free entry", ERR_REPORT_FREE, PORT_REQ, tag, 1, 0);
+    wait_injected(env);
+
+    // Second completion of a completed store group
+    $display("cycle %0d: duplicate completion", env.cycle);
+    inject("duplicate completion", ERR_DUP_COMPLETE, PORT_CPL, store.tag, 0, 0);
+    wait_injected(env);
+
+    // Translations outside [vstart, evl), for a free entry and for an arithmetic entry
+    $display("cycle %0d: translations outside [4, 20), for a free and for an arithmetic entry", env.cycle);
+    inject("clear straddling vstart", ERR_XLATE_RANGE, PORT_XLATE, load.tag, 0, 0, 2, 10);
+    inject("clear past evl", ERR_XLATE_RANGE, PORT_XLATE, load.tag, 0, 0, 15, 25);
+    inject("clear with hi below lo", ERR_XLATE_RANGE, PORT_XLATE, load.tag, 0, 0, 12, 8);
+    inject("fault below vstart", ERR_XLATE_RANGE, PORT_XLATE, load.tag, 0, 0, 1, 0, 1'b1);
+    inject("fault at evl", ERR_XLATE_RANGE, PORT_XLATE, load.tag, 0, 0, 20, 0, 1'b1);
+    inject("clear for a free entry", ERR_XLATE_FREE, PORT_XLATE, free_tag(env), 0, 0, 0, 3);
+    inject("fault for an arithmetic entry", ERR_XLATE_FREE, PORT_XLATE, alu.tag, 0, 0, 2, 0, 1'b1);
+    wait_injected(env);
+
+    // Request and completion for a group outside the entry
+    $display("cycle %0d: group outside its entry", env.cycle);
+    inject("request for group 3 of a one-group entry", ERR_GROUP_RANGE, PORT_REQ, perm.tag, 3, 0);
+    inject("completion for group 5 of a one-group entry", ERR_GROUP_RANGE, PORT_CPL, perm.tag, 5, 0);
+    wait_injected(env);
+
+    // Flush that names a resolved entry is ignored whole
+    $display("cycle %0d: flush behind a resolved entry", env.cycle);
+    inject("flush naming a resolved entry", ERR_FLUSH_RESOLVED, PORT_FLUSH, '0);
+    pending[$].stag = first.stag;
+    wait_injected(env);
+    env.wait_cycles(6);
+
+    // Every entry goes on as if nothing happened
+    $display("cycle %0d: release the live entries", env.cycle);
+    load.xlate_hold = 1'b0;
+    foreach (all[i]) all[i].hold_requests = 1'b0;
+    env.scalar.resolve_to(young.stag);
+    env.wait_idle();
+    foreach (all[i]) expect_survived(env, all[i], "entry beside the protocol errors");
+  endtask
+
+  virtual function void final_check(avc_env env);
+    foreach (done[i]) figures.push_back($sformatf("%s in cycle %0d, bit %0d", done[i].name, done[i].cycle,
+                                                  done[i].kind));
+    expect_true(env, pending.size() == 0, $sformatf("%0d injections never placed", pending.size()));
+    expect_true(env, kill_cycles.size() == 0, $sformatf("%0d kill broadcasts", kill_cycles.size()));
+    begin
+      logic [ERR_W-1:0] want = '0;
+      foreach (done[i]) want[done[i].kind] = 1'b1;
+      expect_true(env, last_err === want, $sformatf("o_err_status %b at the end, expected %b", last_err, want));
+      figures.push_back($sformatf("o_err_status %b at the end", last_err));
+    end
+    print_figures(env);
+  endfunction
+endclass

@@ -3,7 +3,7 @@
 class avc_env;
   avc_knobs knobs;
   avc_scoreboard sb;
-  avc_ref_model model;
+  avc_trap_model model;
   avc_scalar_model scalar;
   avc_fu_model fu[NUM_FUS];
   avc_lsu_model lsu;
@@ -133,6 +133,9 @@ class avc_env;
         fu[int'(accepted.op_class)].accept(accepted, cycle);
         if (accepted.is_memory()) lsu.accept(accepted, cycle);
       end
+      scalar.squash(in, out);
+      foreach (fu[i]) fu[i].squash(out);
+      lsu.squash(out);
       if (out.ret_valid === 1'b1 || model.size() == 0) last_progress = cycle;
     end
     ce.observe(out);
@@ -162,15 +165,19 @@ class avc_env;
     if (!stop) model.flush();
     if (!stop) begin
       if (model.size() != 0) failure = $sformatf("%0d entries never retired", model.size());
-      if (sb.dispatched != sb.retired + sb.discarded)
-        failure = $sformatf("dispatched %0d but retired %0d and discarded %0d", sb.dispatched,
-                            sb.retired, sb.discarded);
+      if (sb.dispatched != sb.retired + sb.discarded + sb.squashed)
+        failure = $sformatf("dispatched %0d but retired %0d, discarded %0d and squashed %0d", sb.dispatched,
+                            sb.retired, sb.discarded, sb.squashed);
       test.final_check(this);
     end
     $display("stats: full-table cycles %0d, dispatch on retire %0d, longest cleared-to-answer wait %0d, longest release wait %0d, queries answered %0d",
              model.full_cycles, model.dispatch_on_retire, model.max_mem_answer_wait, model.max_release_wait,
              scalar.queries_done);
     monitor.report();
+    $display("stats: %s", model.trap_counts());
+    $display("stats: scalar branches %0d flushes %0d refetched %0d resumed %0d (past vl %0d), LSU fault plans %0d fault reports %0d junk %0d",
+             scalar.branches, scalar.flushes, scalar.refetched, scalar.resumed, scalar.resumed_past_vl,
+             lsu.fault_plans, lsu.fault_reports, lsu.junk_sent);
     if (model.release_wait_note != "")
       $display("stats: longest release wait for %s", model.release_wait_note);
     foreach (fu[i])

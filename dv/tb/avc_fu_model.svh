@@ -8,7 +8,6 @@ class avc_fu_job;
   int field;
   int tracked;
   int ready_cycle;
-  bit granted;
   int cpl_cycle;
   int order;
 endclass
@@ -26,6 +25,12 @@ class avc_fu_model;
 
   int busy_cycles;
   int stall_cycles;
+
+  // Kill broadcasts and stop points
+  logic [NUM_ENTRIES-1:0] junk_tags;
+  int window_end = -1;
+  int junk_sent;
+  int dropped_jobs;
 
   function new(op_class_e unit, avc_knobs knobs);
     this.unit = unit;
@@ -139,6 +144,7 @@ class avc_fu_model;
       writing.delete(i);
       break;
     end
+    drive_junk(in);
   endfunction
 
   function void observe(avc_in_t in, avc_out_t out);
@@ -146,8 +152,7 @@ class avc_fu_model;
     if (request_on) begin
       busy_cycles++;
       if (out.wr_grant[fu] === 1'b1) begin
-        request.granted = 1'b1;
-        request.cpl_cycle = cycle + 1 + urange(0, int'(knobs.fu_cpl_delay_max));
+        request.cpl_cycle = cycle + 1 + max2(urange(0, int'(knobs.fu_cpl_delay_max)), request.instr.cpl_wait);
         writing.push_back(request);
         request = null;
       end else begin
@@ -164,5 +169,76 @@ class avc_fu_model;
     writing.delete();
     request = null;
     request_on = 1'b0;
+    junk_tags = '0;
+    window_end = -1;
+  endfunction
+
+  // Drop the jobs of killed tags on the broadcast, and the groups at or above a stop on the event
+  function void squash(avc_out_t out);
+    if (out.kill_valid === 1'b1) begin
+      logic [NUM_ENTRIES-1:0] mask = out.kill_mask;
+      for (int i = waiting.size() - 1; i >= 0; i--)
+        if (mask[waiting[i].tag]) begin
+          waiting.delete(i);
+          dropped_jobs++;
+        end
+      for (int i = writing.size() - 1; i >= 0; i--)
+        if (mask[writing[i].tag]) begin
+          writing.delete(i);
+          dropped_jobs++;
+        end
+      if (request != null && mask[request.tag]) request = null;
+      if (cycle > window_end) junk_tags = '0;
+      junk_tags |= mask;
+      window_end = cycle + KILL_DRAIN - 1;
+    end
+    if (out.ans_event_valid === 1'b1) begin
+      int tag = int'(out.ans_event.tag);
+      int stop = out.ans_event.kind == ANS_TRIM ? int'(out.ans_event.vl) : int'(out.ans_event.vstart);
+      for (int i = waiting.size() - 1; i >= 0; i--)
+        if (waiting[i].tag == tag && above_stop(waiting[i], stop)) begin
+          forget_order(waiting[i]);
+          waiting.delete(i);
+          dropped_jobs++;
+        end
+      if (request != null && request.tag == tag && above_stop(request, stop)) begin
+        forget_order(request);
+        request = null;
+      end
+    end
+  endfunction
+
+  function bit above_stop(avc_fu_job job, int stop);
+    return job.group * elems_per_group(job.instr.eew) >= stop;
+  endfunction
+
+  // A directed completion order must not wait on a group that is never granted
+  function void forget_order(avc_fu_job job);
+    foreach (job.instr.cpl_order[i])
+      if (job.instr.cpl_order[i] == job.tracked) begin
+        job.instr.cpl_order.delete(i);
+        break;
+      end
+  endfunction
+
+  // Completions and requests for killed tags inside the drain window
+  function void drive_junk(ref avc_in_t in);
+    int fu = int'(unit);
+    int tags[$];
+    int tag;
+    if (cycle > window_end || junk_tags == '0 || !chance(knobs.junk_pct)) return;
+    for (int t = 0; t < NUM_ENTRIES; t++) if (junk_tags[t]) tags.push_back(t);
+    tag = tags[urange(0, tags.size() - 1)];
+    if (in.cpl_valid[fu] !== 1'b1 && chance(60)) begin
+      in.cpl_valid[fu] = 1'b1;
+      in.cpl[fu] = random_complete_t();
+      in.cpl[fu].tag = vcu_tag_t'(tag);
+      junk_sent++;
+    end else if (in.wr_req_valid[fu] !== 1'b1) begin
+      in.wr_req_valid[fu] = 1'b1;
+      in.wr_req[fu] = random_write_req_t();
+      in.wr_req[fu].tag = vcu_tag_t'(tag);
+      junk_sent++;
+    end
   endfunction
 endclass

@@ -31,6 +31,16 @@ class avc_instr;
   logic [5:0] cpl_flags[$];
   bit hold_requests;
 
+  // Fault plan for the load-store unit model
+  int fault_elem = -1;
+  int fault_higher = -1;
+  int fault_above = -1;
+  logic [CAUSE_W-1:0] fault_cause = '0;
+  logic [TVAL_W-1:0] fault_tval = '0;
+  bit xlate_hold;
+  bit xlate_manual;
+  int cpl_wait;
+
   // Scalar core bookkeeping
   bit generated;
   int stag_gap = 1;
@@ -51,6 +61,15 @@ class avc_instr;
   bit dispatched;
   bit retired;
   bit discarded;
+
+  // Trap, trim and kill outcome
+  int event_cycle = -1;
+  answer_t answer;
+  bit squashed;
+  int kill_cycle = -1;
+  avc_instr refetch;
+  avc_instr refetched_from;
+  avc_instr resume_after;
 
   function bit is_memory();
     return is_memory_class(op_class);
@@ -131,6 +150,44 @@ class avc_instr;
     else if (mode != MEM_MASK) instr.nf_m1 = nf - 1;
     instr.update();
     return instr;
+  endfunction
+
+  // Copy for a dispatch after a kill; results and directives start afresh
+  function avc_instr clone();
+    avc_instr copy = new();
+    copy.op_class = op_class;
+    copy.mem_mode = mem_mode;
+    copy.nf_m1 = nf_m1;
+    copy.eew = eew;
+    copy.src_eew = src_eew;
+    copy.idx_eew = idx_eew;
+    copy.vl = vl;
+    copy.evl = evl;
+    copy.vstart = vstart;
+    copy.group_mode = group_mode;
+    copy.no_stop = no_stop;
+    copy.flag_fp = flag_fp;
+    copy.flag_sat = flag_sat;
+    copy.evl_fixed = evl_fixed;
+    copy.whole_regs = whole_regs;
+    copy.generated = generated;
+    copy.query_after = query_after;
+    copy.refetched_from = this;
+    copy.update();
+    return copy;
+  endfunction
+
+  static function avc_xlate_step xlate_fault(int elem, logic [CAUSE_W-1:0] cause,
+                                             logic [TVAL_W-1:0] tval, int gap = 0);
+    avc_xlate_step step;
+    step.lo = elem;
+    step.hi = elem;
+    step.fault = 1'b1;
+    step.cause = cause;
+    step.tval = tval;
+    step.gap = gap;
+    step.same_cycle = 1'b0;
+    return step;
   endfunction
 
   static function avc_xlate_step xlate_range(int lo, int hi, int gap = 0);

@@ -39,6 +39,18 @@ class avc_knobs;
   rand int unsigned chain_pct;
   rand int unsigned flag_pct;
 
+  // Faults, flushes and kills, off unless a test sets them
+  int fault_pct;
+  int fault_start_pct;
+  int fault_lower_late_pct;
+  int stop_above_pct;
+  int flush_pct;
+  int flush_taken_pct;
+  int branch_delay_max = 20;
+  int junk_pct;
+  int resume_wait_pct;
+  int resume_past_vl_pct;
+
   // Run control, set by the test
   int num_instrs = 2000;
   bit random_traffic = 1'b1;

@@ -38,6 +38,7 @@ class avc_monitor;
     if (in.disp_valid && out.disp_ready)
       line = {line, $sformatf(" disp tag %0d stag %0d", out.disp_tag, in.disp.stag)};
     if (in.resolve_valid) line = {line, $sformatf(" resolve %0d", in.resolve_stag)};
+    if (in.flush_valid) line = {line, $sformatf(" flush %0d", in.flush_stag)};
     for (int f = 0; f < NUM_FUS; f++) begin
       if (in.wr_req_valid[f])
         line = {line, $sformatf(" req%0d %0d.%0d.%0d%s", f, in.wr_req[f].tag, in.wr_req[f].group,
@@ -47,10 +48,16 @@ class avc_monitor;
     end
     for (int p = 0; p < XLATE_PORTS; p++)
       if (in.xlate_valid[p])
-        line = {line, $sformatf(" xl %0d[%0d:%0d]", in.xlate[p].tag, in.xlate[p].lo, in.xlate[p].hi)};
+        line = {line, $sformatf(" xl %0d%s[%0d:%0d]", in.xlate[p].tag, in.xlate[p].fault ? "!" : "",
+                                in.xlate[p].lo, in.xlate[p].hi)};
     if (out.ans_valid) line = {line, $sformatf(" ans %0d", out.ans_stag)};
+    if (out.ans_event_valid)
+      line = {line, $sformatf(" event %s tag %0d stag %0d vstart %0d vl %0d", out.ans_event.kind.name(),
+                              out.ans_event.tag, out.ans_event.stag, out.ans_event.vstart, out.ans_event.vl)};
+    if (out.kill_valid) line = {line, $sformatf(" kill %b", out.kill_mask)};
     if (out.rel_valid) line = {line, $sformatf(" rel %0d<%0d", out.rel.tag, out.rel.limit)};
-    if (out.ret_valid) line = {line, $sformatf(" ret tag %0d stag %0d", out.ret.tag, out.ret.stag)};
+    if (out.ret_valid)
+      line = {line, $sformatf(" ret tag %0d stag %0d %s", out.ret.tag, out.ret.stag, out.ret.outcome.name())};
     if (in.flagq_valid) line = {line, $sformatf(" query %0d", in.flagq_stag)};
     if (out.flagq_settled) line = {line, " settled"};
     if (line != "") $display("trace %0d:%s", cycle, line);

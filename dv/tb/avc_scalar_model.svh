@@ -33,6 +33,24 @@ class avc_scalar_model;
   int query_presented;
   int queries_done;
 
+  // Branch points, flushes, refetch and resume
+  bit refetch = 1'b1;
+  bit resume = 1'b1;
+  bit resume_wait;
+  bit branch_valid;
+  scalar_tag_t branch_tag;
+  int branch_end;
+  bit branch_taken;
+  bit flush_pending;
+  scalar_tag_t flush_pending_tag;
+  int flush_sent_cycle = -NEVER;
+  scalar_tag_t flush_sent_tag;
+  int branches;
+  int flushes;
+  int refetched;
+  int resumed;
+  int resumed_past_vl;
+
   function new(avc_knobs knobs, avc_scoreboard sb);
     this.knobs = knobs;
     this.sb = sb;
@@ -303,11 +321,14 @@ class avc_scalar_model;
     foreach (order[i]) begin
       if (order[i].resolve_time > cycle) break;
       if (query_tags.size() > 0 && !stag_older(order[i].stag, query_tags[0])) break;
+      if (branch_valid && !stag_older(order[i].stag, branch_tag)) break;
+      if (i >= inflight.size() && !tag_room(order[i])) break;
       chosen = i;
     end
     if (chosen < 0) return 1'b0;
     tag = stag_add(order[chosen].stag, urange(0, order[chosen].stag_gap - 1));
     if (query_tags.size() > 0 && !stag_older(tag, query_tags[0])) tag = stag_add(query_tags[0], -1);
+    if (branch_valid && !stag_older(tag, branch_tag)) tag = stag_add(branch_tag, -1);
     return !horizon_valid || stag_older(horizon, tag);
   endfunction
 
@@ -325,9 +346,12 @@ class avc_scalar_model;
     scalar_tag_t tag;
     refill();
 
-    // Dispatch
+    // Dispatch; a resumed copy may wait for the trapped record
     if (current == null && stream.size() > 0) begin
-      if ((gap_left > 0 || cycle < pause_until) && !force_dispatch) begin
+      if (stream[0].resume_after != null && !stream[0].resume_after.retired &&
+          !stream[0].resume_after.squashed) begin
+        if (gap_left > 0) gap_left--;
+      end else if ((gap_left > 0 || cycle < pause_until) && !force_dispatch) begin
         if (gap_left > 0) gap_left--;
       end else begin
         current = stream.pop_front();
@@ -335,7 +359,7 @@ class avc_scalar_model;
       end
     end
     force_dispatch = 1'b0;
-    in.disp_valid = current != null;
+    in.disp_valid = current != null && flush_sent_cycle != cycle - 1 && tag_room(current);
     in.disp = current != null ? current.payload() : random_dispatch_t();
 
     // Resolution horizon
@@ -354,13 +378,185 @@ class avc_scalar_model;
       horizon = in.resolve_stag;
       check_distance(horizon, "horizon");
     end
-    if (current != null) check_distance(current.stag, "dispatch");
+    if (in.disp_valid) check_distance(current.stag, "dispatch");
 
     // Settled query once its older instruction is dispatched
     query_on = query_tags.size() > 0 && (query_owner[0] == null || query_owner[0].dispatched);
     in.flagq_valid = query_on;
     in.flagq_stag = query_on ? query_tags[0] : scalar_tag_t'($urandom());
     if (!query_on) query_presented = 0;
+
+    drive_flush(in);
+  endfunction
+
+  // Hold a dispatch whose tag would reach too far past the oldest in flight; a decided entry
+  // waiting for its owed groups and the refetch behind it can otherwise spread the tags
+  function bit tag_room(avc_instr instr);
+    if (inflight.size() == 0) return 1'b1;
+    return (int'(instr.stag) - int'(inflight[0].stag) + 128) % 128 + instr.stag_gap <= 44;
+  endfunction
+
+  // Present a flush in the next driven cycle
+  function void flush(scalar_tag_t stag);
+    flush_pending = 1'b1;
+    flush_pending_tag = stag;
+  endfunction
+
+  // Hold the horizon older than a branch until it ends
+  function void branch(scalar_tag_t stag);
+    branch_valid = 1'b1;
+    branch_tag = stag;
+    branch_end = NEVER;
+  endfunction
+
+  function void branch_done();
+    branch_valid = 1'b0;
+  endfunction
+
+  // Open a branch point behind the horizon, then end it with or without a flush
+  function void drive_flush(ref avc_in_t in);
+    if (branch_valid && cycle >= branch_end && !flush_pending) begin
+      if (branch_taken) flush(branch_tag);
+      branch_valid = 1'b0;
+    end
+    if (!branch_valid && !flush_pending && knobs.flush_pct > 0 && chance(knobs.flush_pct)) open_branch();
+    if (!flush_pending) return;
+    in.flush_valid = 1'b1;
+    in.flush_stag = flush_pending_tag;
+    flush_pending = 1'b0;
+    flush_sent_cycle = cycle;
+    flush_sent_tag = flush_pending_tag;
+    branch_valid = 1'b0;
+    flushes++;
+  endfunction
+
+  // End the open branch point with a flush in the cycle being driven
+  function void take_branch(ref avc_in_t in);
+    if (!branch_valid || flush_sent_cycle == cycle) return;
+    flush(branch_tag);
+    branch_valid = 1'b0;
+    in.flush_valid = 1'b1;
+    in.flush_stag = flush_pending_tag;
+    flush_pending = 1'b0;
+    flush_sent_cycle = cycle;
+    flush_sent_tag = flush_pending_tag;
+    flushes++;
+  endfunction
+
+  function void open_branch();
+    avc_instr order[$];
+    avc_instr open[$];
+    avc_instr pick;
+    order = inflight;
+    if (current != null) order.push_back(current);
+    for (int i = 0; i < stream.size() && i < 2; i++) order.push_back(stream[i]);
+    foreach (order[i])
+      if (!(horizon_valid && stag_covered(order[i].stag, horizon)) && (i < inflight.size() || tag_room(order[i])))
+        open.push_back(order[i]);
+    if (open.size() == 0) return;
+    pick = open[urange(0, open.size() - 1)];
+    branch_valid = 1'b1;
+    branch_tag = stag_add(pick.stag, urange(0, pick.stag_gap - 1));
+    branch_end = cycle + urange(1, knobs.branch_delay_max);
+    branch_taken = chance(knobs.flush_taken_pct);
+    branches++;
+  endfunction
+
+  // The later of two tags in age order
+  function scalar_tag_t younger(scalar_tag_t a, scalar_tag_t b);
+    return stag_older(a, b) ? b : a;
+  endfunction
+
+  // After a kill, an event or a flush: resume, refetch and give the unsent stream new tags
+  function void squash(avc_in_t in, avc_out_t out);
+    bit flushed = flush_sent_cycle == cycle - 1;
+    bit killed_any = out.kill_valid === 1'b1 && out.kill_mask != '0;
+    bit event_on = out.ans_event_valid === 1'b1;
+    avc_instr killed[$];
+    avc_instr pending[$];
+    avc_instr order[$];
+    avc_instr trapped;
+    scalar_tag_t base;
+    scalar_tag_t floor;
+    bit have_base;
+    if (!flushed && !killed_any && !event_on) return;
+
+    // Killed instructions leave the in-flight list
+    for (int i = 0; i < inflight.size(); i++)
+      if (killed_any && out.kill_mask[inflight[i].tag]) begin
+        killed.push_back(inflight[i]);
+        inflight.delete(i);
+        i--;
+      end
+    if (event_on)
+      foreach (inflight[i])
+        if (inflight[i].tag == out.ans_event.tag) trapped = inflight[i];
+
+    // New tags start after the kill point, past every survivor and the horizon
+    have_base = 1'b0;
+    if (trapped != null) begin
+      base = stag_add(trapped.stag, 1);
+      have_base = 1'b1;
+    end
+    if (flushed && (!have_base || stag_older(flush_sent_tag, stag_add(base, -1)))) begin
+      base = stag_add(flush_sent_tag, 1);
+      have_base = 1'b1;
+    end
+    if (killed.size() > 0 && !have_base) begin
+      base = killed[0].stag;
+      have_base = 1'b1;
+    end
+    if (!have_base) return;
+    floor = base;
+    if (inflight.size() > 0)
+      floor = younger(floor, stag_add(inflight[inflight.size() - 1].stag, inflight[inflight.size() - 1].stag_gap));
+    if (horizon_valid) floor = younger(floor, stag_add(horizon, 1));
+    if (branch_valid && !stag_older(branch_tag, base)) branch_valid = 1'b0;
+
+    // Unsent instructions and their queries
+    if (current != null) pending.push_back(current);
+    foreach (stream[i]) pending.push_back(stream[i]);
+    current = null;
+    stream.delete();
+    for (int i = query_tags.size() - 1; i >= 0; i--)
+      if (query_owner[i] != null && (query_owner[i].squashed || !query_owner[i].dispatched)) begin
+        query_tags.delete(i);
+        query_owner.delete(i);
+      end
+    next_stag = floor;
+
+    // Resume at the faulting element, as the handler return does
+    if (trapped != null && resume && out.ans_event.kind == ANS_TRAP) begin
+      avc_instr copy = trapped.clone();
+      copy.vstart = int'(out.ans_event.vstart);
+      if (chance(knobs.resume_past_vl_pct) && copy.mem_mode != MEM_WHOLE) begin
+        copy.vl = copy.mem_mode == MEM_MASK ? urange(0, min2(MAX_ELEMS, 8 * copy.vstart)) : urange(0, copy.vstart);
+        resumed_past_vl++;
+      end
+      copy.update();
+      if (resume_wait || chance(knobs.resume_wait_pct)) copy.resume_after = trapped;
+      trapped.refetch = copy;
+      order.push_back(copy);
+      resumed++;
+    end
+
+    // Refetch the killed ones, with the trimmed vl after a trim
+    if (refetch)
+      foreach (killed[i]) begin
+        avc_instr copy = killed[i].clone();
+        if (trapped != null && out.ans_event.kind == ANS_TRIM) begin
+          copy.vl = min2(copy.vl, int'(out.ans_event.vl));
+          copy.update();
+        end
+        killed[i].refetch = copy;
+        order.push_back(copy);
+        refetched++;
+      end
+    foreach (pending[i]) begin
+      if (pending[i].resume_after != null && pending[i].resume_after.squashed) continue;
+      order.push_back(pending[i]);
+    end
+    foreach (order[i]) push(order[i]);
   endfunction
 
   function void observe(avc_in_t in, avc_out_t out);
@@ -397,6 +593,8 @@ class avc_scalar_model;
     inflight.delete();
     horizon_valid = 1'b0;
     manual_pending = 1'b0;
+    branch_valid = 1'b0;
+    flush_pending = 1'b0;
     for (int i = query_tags.size() - 1; i >= 0; i--)
       if (query_owner[i] == null || query_owner[i].dispatched) begin
         query_tags.delete(i);

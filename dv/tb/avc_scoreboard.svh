@@ -11,6 +11,7 @@ class avc_scoreboard;
   int dispatched;
   int retired;
   int discarded;
+  int squashed;
   int grants;
   int answers;
   int releases;
@@ -31,8 +32,8 @@ class avc_scoreboard;
   endfunction
 
   function string counts();
-    return $sformatf("dispatched %0d retired %0d discarded %0d grants %0d answers %0d releases %0d xlates %0d completions %0d queries %0d resets %0d",
-                     dispatched, retired, discarded, grants, answers, releases, xlates, completions,
+    return $sformatf("dispatched %0d retired %0d discarded %0d squashed %0d grants %0d answers %0d releases %0d xlates %0d completions %0d queries %0d resets %0d",
+                     dispatched, retired, discarded, squashed, grants, answers, releases, xlates, completions,
                      queries, resets);
   endfunction
 

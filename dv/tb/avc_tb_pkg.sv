@@ -9,6 +9,7 @@ package avc_tb_pkg;
   `include "avc_scoreboard.svh"
   `include "avc_monitor.svh"
   `include "avc_ref_model.svh"
+  `include "avc_trap_model.svh"
   `include "avc_scalar_model.svh"
   `include "avc_fu_model.svh"
   `include "avc_lsu_model.svh"
@@ -16,6 +17,7 @@ package avc_tb_pkg;
   `include "avc_test.svh"
   `include "avc_env.svh"
   `include "avc_tests.svh"
+  `include "avc_trap_tests.svh"
   `include "avc_directed_tests.svh"
 
 endpackage

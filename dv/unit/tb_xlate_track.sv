@@ -33,6 +33,39 @@ module tb_xlate_track;
       return lo.size() == 0;
     endfunction
 
+    // Take one owed element out of its range, for a fault report
+    function bit take_element(output int element);
+      int pick;
+      int lo_part;
+      int hi_part;
+      if (lo.size() == 0) return 0;
+      pick = $urandom_range(lo.size() - 1);
+      element = $urandom_range(hi[pick], lo[pick]);
+      lo_part = lo[pick];
+      hi_part = hi[pick];
+      lo.delete(pick);
+      hi.delete(pick);
+      if (element > lo_part) begin
+        lo.push_back(lo_part);
+        hi.push_back(element - 1);
+      end
+      if (element < hi_part) begin
+        lo.push_back(element + 1);
+        hi.push_back(hi_part);
+      end
+      return 1;
+    endfunction
+
+    // Drop every owed element above a fault, which the unit need not report
+    function void drop_above(int element);
+      for (int i = lo.size() - 1; i >= 0; i--) begin
+        if (lo[i] > element) begin
+          lo.delete(i);
+          hi.delete(i);
+        end
+      end
+    endfunction
+
     function void take(output int range_lo, output int range_hi);
       int pick;
       pick = $urandom_range(lo.size() - 1);
@@ -70,6 +103,11 @@ module tb_xlate_track;
   logic [VL_W-1:0] frontier[NUM_ENTRIES];
   logic err_free;
   logic err_range;
+  logic [NUM_ENTRIES-1:0] fault_valid;
+  logic [VL_W-1:0] fault_elem[NUM_ENTRIES];
+  logic [CAUSE_W-1:0] fault_cause[NUM_ENTRIES];
+  logic [TVAL_W-1:0] fault_tval[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] settled;
 
   avc_xlate_track dut (
     .i_clk(clk),
@@ -86,7 +124,12 @@ module tb_xlate_track;
     .o_cleared(cleared),
     .o_frontier(frontier),
     .o_err_free(err_free),
-    .o_err_range(err_range)
+    .o_err_range(err_range),
+    .o_fault_valid(fault_valid),
+    .o_fault_elem(fault_elem),
+    .o_fault_cause(fault_cause),
+    .o_fault_tval(fault_tval),
+    .o_settled(settled)
   );
 
   // Checker state
@@ -97,6 +140,7 @@ module tb_xlate_track;
   bit err_reported[2];
   int cleared_checks = 0;
   int frontier_checks = 0;
+  int fault_checks = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -144,6 +188,21 @@ module tb_xlate_track;
                        e, cleared[e], model.cleared(e), model.entry[e].vstart,
                        model.entry[e].evl, model.entry[e].op_class));
 
+      // Fault record from t+2, settle from t+3
+      fault_checks++;
+      if (fault_valid[e] !== model.fault_valid[e])
+        fail($sformatf("tag %0d o_fault_valid=%b, expected %0b", e, fault_valid[e], model.fault_valid[e]));
+      else if (model.fault_valid[e] &&
+               (fault_elem[e] !== VL_W'(model.fault_elem[e]) || fault_cause[e] !== model.fault_cause[e] ||
+                fault_tval[e] !== model.fault_tval[e]))
+        fail($sformatf("tag %0d fault element %0d cause %0d tval %h, expected %0d %0d %h", e,
+                       fault_elem[e], fault_cause[e], fault_tval[e], model.fault_elem[e],
+                       model.fault_cause[e], model.fault_tval[e]));
+      if (settled[e] !== model.settled_out[e])
+        fail($sformatf("tag %0d o_settled=%b, expected %0b (fault %0b at %0d, vstart %0d)", e, settled[e],
+                       model.settled_out[e], model.fault_valid[e], model.fault_elem[e],
+                       model.entry[e].vstart));
+
       // F may follow the bitmap one cycle later
       frontier_checks++;
       if (frontier[e] !== VL_W'(model.front[e]) && frontier[e] !== VL_W'(model.front_prev[e]))
@@ -170,6 +229,7 @@ module tb_xlate_track;
   int p_pair = 20;
   int p_error = 0;
   int p_fault = 3;
+  int p_drop_above = 30;
   int p_retire = 30;
   int p_arith = 15;
   int p_empty = 5;
@@ -190,6 +250,7 @@ module tb_xlate_track;
   int reports_after_reset = 0;
   int kills = 0;
   int same_cycle_swaps = 0;
+  int faulted_at_finish = 0;
 
   task automatic clear_inputs();
     alloc = 1'b0;
@@ -292,10 +353,24 @@ module tb_xlate_track;
     xlate[port].fault = fault;
     xlate[port].lo = ELEM_W'(lo);
     xlate[port].hi = ELEM_W'(hi);
-    xlate[port].cause = fault ? CAUSE_LOAD_PAGE : '0;
+    xlate[port].cause = fault ? random_cause() : '0;
     xlate[port].tval = {$urandom, $urandom};
     last_sent[tag] = cycle;
   endtask
+
+  task automatic send_fault(int port, vcu_tag_t tag, int element, logic [CAUSE_W-1:0] cause,
+                           logic [TVAL_W-1:0] tval);
+    send(port, tag, 1, element, $urandom_range(MAX_ELEMS - 1));
+    xlate[port].cause = cause;
+    xlate[port].tval = tval;
+  endtask
+
+  function automatic logic [CAUSE_W-1:0] random_cause();
+    logic [CAUSE_W-1:0] causes[6];
+    causes = '{CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_ACCESS, CAUSE_STORE_MISALIGNED, CAUSE_STORE_ACCESS,
+               CAUSE_LOAD_PAGE, CAUSE_STORE_PAGE};
+    return causes[$urandom_range(5)];
+  endfunction
 
   function automatic bit taken(vcu_tag_t tag);
     return alloc && alloc_tag == tag;
@@ -386,8 +461,10 @@ module tb_xlate_track;
       tag = candidates[$urandom_range(candidates.size() - 1)];
     end
     if ($urandom_range(99) < p_fault) begin
-      send(port, vcu_tag_t'(tag), 1, $urandom_range(int'(job[tag].entry.evl) - 1,
-                                                    int'(job[tag].entry.vstart)), 0);
+      int element;
+      void'(job[tag].take_element(element));
+      send(port, vcu_tag_t'(tag), 1, element, 0);
+      if ($urandom_range(99) < p_drop_above) job[tag].drop_above(element);
       return;
     end
     job[tag].take(lo, hi);
@@ -496,6 +573,13 @@ module tb_xlate_track;
     idle(4);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (!valid[e] || job[e] == null) continue;
+      if (model.fault_valid[e]) begin
+        faulted_at_finish++;
+        if (settled[e] !== 1'b1 || cleared[e] !== 1'b0)
+          fail($sformatf("tag %0d owes nothing below its fault at %0d but o_settled=%b o_cleared=%b", e,
+                         model.fault_elem[e], settled[e], cleared[e]));
+        continue;
+      end
       if (cleared[e] !== 1'b1) fail($sformatf("tag %0d owes nothing but is not cleared", e));
       if (xlate_track_model::is_memory(job[e].entry) && frontier[e] !== job[e].entry.evl &&
           job[e].entry.vstart < job[e].entry.evl)
@@ -523,15 +607,28 @@ module tb_xlate_track;
   endtask
 
   task automatic progress();
-    $display("cycle %0d: live %0d, applied %0d, pairs %0d, err_free %0d, err_range %0d, drops %0d, mismatches %0d",
-             cycle, $countones(valid), model.applied, model.pairs_same_entry,
-             model.err_free_reports, model.err_range_reports, model.drain_drops, errors);
+    $display("cycle %0d: live %0d, applied %0d, pairs %0d, faults %0d/%0d lowered, settles %0d, err_free %0d, err_range %0d, drops %0d, mismatches %0d",
+             cycle, $countones(valid), model.applied, model.pairs_same_entry, model.faults_recorded,
+             model.faults_lowered, model.settles, model.err_free_reports, model.err_range_reports,
+             model.drain_drops, errors);
   endtask
 
   // Exact check used by the directed tests
   task automatic expect_cleared(vcu_tag_t tag, bit want, string step);
     if (cleared[tag] !== want)
       fail($sformatf("%s: tag %0d o_cleared=%b, expected %0b", step, tag, cleared[tag], want));
+  endtask
+
+  task automatic expect_fault(vcu_tag_t tag, bit want, int element, string step);
+    if (fault_valid[tag] !== want)
+      fail($sformatf("%s: tag %0d o_fault_valid=%b, expected %0b", step, tag, fault_valid[tag], want));
+    else if (want && fault_elem[tag] !== VL_W'(element))
+      fail($sformatf("%s: tag %0d o_fault_elem=%0d, expected %0d", step, tag, fault_elem[tag], element));
+  endtask
+
+  task automatic expect_settled(vcu_tag_t tag, bit want, string step);
+    if (settled[tag] !== want)
+      fail($sformatf("%s: tag %0d o_settled=%b, expected %0b", step, tag, settled[tag], want));
   endtask
 
   task automatic expect_frontier(vcu_tag_t tag, int want, string step);
@@ -565,7 +662,8 @@ module tb_xlate_track;
     do_reset(3);
     run_test(test_name);
     idle(4);
-    $display("checked o_cleared %0d times and o_frontier %0d times", cleared_checks, frontier_checks);
+    $display("checked o_cleared %0d times, o_frontier %0d times and the fault outputs %0d times",
+             cleared_checks, frontier_checks, fault_checks);
     for (int kind = 0; kind < 2; kind++) begin
       string name;
       name = kind ? "o_err_range" : "o_err_free";

@@ -19,6 +19,13 @@ class xlate_track_model;
   int front[NUM_ENTRIES];
   int front_prev[NUM_ENTRIES];
 
+  // Lowest recorded fault and the settle flag one stage behind it
+  bit fault_valid[NUM_ENTRIES];
+  int fault_elem[NUM_ENTRIES];
+  logic [CAUSE_W-1:0] fault_cause[NUM_ENTRIES];
+  logic [TVAL_W-1:0] fault_tval[NUM_ENTRIES];
+  bit settled_out[NUM_ENTRIES];
+
   bit stage_valid[XLATE_PORTS];
   xlate_t stage[XLATE_PORTS];
 
@@ -39,6 +46,11 @@ class xlate_track_model;
   int allocs_empty;
   int allocs_vstart;
   int allocs_arith;
+  int faults_recorded;
+  int faults_lowered;
+  int faults_ignored_higher;
+  int faults_on_cleared;
+  int settles;
   int resets;
   report_kind_e last_kind[XLATE_PORTS];
 
@@ -49,6 +61,8 @@ class xlate_track_model;
       live[e] = 0;
       bits[e] = '0;
       alloc_cycle[e] = -1;
+      fault_valid[e] = 0;
+      settled_out[e] = 0;
     end
     for (int p = 0; p < XLATE_PORTS; p++) stage_valid[p] = 0;
   endfunction
@@ -71,7 +85,16 @@ class xlate_track_model;
     logic [MAX_ELEMS-1:0] need;
     if (!is_memory(entry[e])) return 1;
     if (entry[e].vstart >= entry[e].evl) return 1;
+    if (fault_valid[e]) return 0;
     need = span(int'(entry[e].vstart), int'(entry[e].evl));
+    return (bits[e] & need) == need;
+  endfunction
+
+  // Recorded fault with every element in [vstart, f) cleared
+  function bit settle_now(int e);
+    logic [MAX_ELEMS-1:0] need;
+    if (!is_memory(entry[e]) || !fault_valid[e]) return 0;
+    need = span(int'(entry[e].vstart), fault_elem[e]);
     return (bits[e] & need) == need;
   endfunction
 
@@ -84,7 +107,11 @@ class xlate_track_model;
   endfunction
 
   function void reset(longint cycle);
-    for (int e = 0; e < NUM_ENTRIES; e++) live[e] = 0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      live[e] = 0;
+      fault_valid[e] = 0;
+      settled_out[e] = 0;
+    end
     for (int p = 0; p < XLATE_PORTS; p++) stage_valid[p] = 0;
     if (last_reset != cycle - 1) resets++;
     last_reset = cycle;
@@ -122,6 +149,7 @@ class xlate_track_model;
     bit any_free;
     bit any_range;
     bit accept[XLATE_PORTS];
+    bit was_cleared[NUM_ENTRIES];
 
     // Classify this cycle's reports
     any_free = 0;
@@ -133,7 +161,10 @@ class xlate_track_model;
       last_kind[p] = classify(xlate[p], valid, alloc, alloc_tag, drain);
       case (last_kind[p])
         REPORT_APPLY: accept[p] = 1;
-        REPORT_FAULT: faults_accepted++;
+        REPORT_FAULT: begin
+          accept[p] = 1;
+          faults_accepted++;
+        end
         REPORT_DROP: drain_drops++;
         REPORT_ERR_FREE: begin
           any_free = 1;
@@ -152,12 +183,27 @@ class xlate_track_model;
     err_free_hist[slot] = any_free;
     err_range_hist[slot] = any_range;
 
-    // Apply last cycle's reports to the bitmap
-    for (int e = 0; e < NUM_ENTRIES; e++) front_prev[e] = front[e];
+    // Settle follows the state seen in this cycle, one stage later
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      bit now;
+      now = live[e] && settle_now(e);
+      if (now && !settled_out[e]) settles++;
+      settled_out[e] = now;
+    end
+
+    // Apply last cycle's reports to the bitmap and the fault record
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      front_prev[e] = front[e];
+      was_cleared[e] = live[e] && cleared(e);
+    end
     for (int p = 0; p < XLATE_PORTS; p++) begin
       if (!stage_valid[p]) continue;
       if (alloc && alloc_tag == stage[p].tag) begin
         realloc_overrides++;
+        continue;
+      end
+      if (stage[p].fault) begin
+        apply_fault(stage[p], was_cleared[stage[p].tag]);
         continue;
       end
       bits[stage[p].tag] |= span(int'(stage[p].lo), int'(stage[p].hi) + 1);
@@ -166,10 +212,12 @@ class xlate_track_model;
       if (int'(stage[p].hi) == MAX_ELEMS - 1) last_elem_cleared++;
     end
 
-    // Allocation starts an entry with nothing cleared
+    // Allocation starts an entry with nothing cleared and no fault
     if (alloc) begin
       entry[alloc_tag] = alloc_entry;
       bits[alloc_tag] = '0;
+      fault_valid[alloc_tag] = 0;
+      settled_out[alloc_tag] = 0;
       live[alloc_tag] = 1;
       alloc_cycle[alloc_tag] = cycle;
       if (!is_memory(alloc_entry)) allocs_arith++;
@@ -188,5 +236,25 @@ class xlate_track_model;
       stage_valid[p] = accept[p];
       stage[p] = xlate[p];
     end
+  endfunction
+
+  // Lower fault replaces the record; one at or above it, or on a cleared entry, is dropped
+  function void apply_fault(xlate_t x, bit entry_cleared);
+    int e;
+    e = int'(x.tag);
+    if (entry_cleared) begin
+      faults_on_cleared++;
+      return;
+    end
+    if (fault_valid[e] && int'(x.lo) >= fault_elem[e]) begin
+      faults_ignored_higher++;
+      return;
+    end
+    if (fault_valid[e]) faults_lowered++;
+    else faults_recorded++;
+    fault_valid[e] = 1;
+    fault_elem[e] = int'(x.lo);
+    fault_cause[e] = x.cause;
+    fault_tval[e] = x.tval;
   endfunction
 endclass

@@ -1,0 +1,892 @@
+// Reference model with faults, events, kills and the reserved slot
+
+// Trap or trim event as seen on the port
+class avc_event_rec;
+  int cycle;
+  answer_t answer;
+  avc_instr instr;
+  int trigger;
+  int latency;
+endclass
+
+// Kill broadcast as seen on the port
+class avc_kill_rec;
+  int cycle;
+  logic [NUM_ENTRIES-1:0] mask;
+  bit by_trap;
+  bit by_flush;
+  avc_instr instrs[$];
+endclass
+
+class avc_trap_entry extends avc_entry;
+  // Lowest fault and the report cycle that settled it
+  bit fault_valid;
+  int fault_elem;
+  logic [CAUSE_W-1:0] fault_cause;
+  logic [TVAL_W-1:0] fault_tval;
+  int settle_cycle = NEVER;
+  bit elem_fault[MAX_ELEMS];
+
+  // Decision: X is the decision cycle, the event is on the port in X + 1
+  bit decided;
+  answer_kind_e kind;
+  int decide_cycle = NEVER;
+  int event_cycle = NEVER;
+  int stop;
+  int trigger = -NEVER;
+  logic [MAX_GROUPS-1:0] owed;
+  bit late_event;
+
+  // Reserved slot, from the model's view of head, resolution and decision
+  int head_since;
+  int reserved_cycle = NEVER;
+
+  // Per-group completion
+  logic [FFLAGS_W-1:0] group_fflags[MAX_GROUPS];
+  logic group_vxsat[MAX_GROUPS];
+  int cpl_cycle[MAX_GROUPS];
+  int grant_cycle[MAX_GROUPS];
+
+  function new(dispatch_t d, vcu_tag_t tag, int seq, int cycle);
+    super.new(d, tag, seq, cycle);
+    stop = evl;
+    owed = groups;
+    head_since = cycle;
+    foreach (cpl_cycle[k]) begin
+      cpl_cycle[k] = -NEVER;
+      grant_cycle[k] = NEVER;
+      group_fflags[k] = '0;
+      group_vxsat[k] = 1'b0;
+    end
+  endfunction
+
+  function int first_elem(int k);
+    return (k / nf) * elems;
+  endfunction
+
+  // Tracked groups whose first element is below the limit
+  function logic [MAX_GROUPS-1:0] below(int limit);
+    logic [MAX_GROUPS-1:0] mask = '0;
+    for (int k = 0; k < MAX_GROUPS; k++) if (groups[k] && first_elem(k) < limit) mask[k] = 1'b1;
+    return mask;
+  endfunction
+
+  function bit owed_done();
+    return (done & owed) == owed;
+  endfunction
+
+  function int owed_last_cpl();
+    int last = disp_cycle;
+    for (int k = 0; k < MAX_GROUPS; k++) if (owed[k]) last = max2(last, cpl_cycle[k]);
+    return last;
+  endfunction
+
+  function bit owes();
+    return !owed_done() || (is_store && rel_limit < stop && stop > vstart);
+  endfunction
+
+  function string fault_text();
+    if (!fault_valid) return "no fault";
+    return $sformatf("fault at %0d cause %0d settled %0d%s", fault_elem, fault_cause,
+                     settle_cycle == NEVER ? -1 : settle_cycle,
+                     decided ? $sformatf(" decided %0d %s stop %0d owed %b", decide_cycle, kind.name(),
+                                         stop, owed) : "");
+  endfunction
+endclass
+
+class avc_trap_model extends avc_ref_model;
+  avc_event_rec events[$];
+  avc_kill_rec kills[$];
+  int drain_end = -1;
+  int max_trap_latency;
+  int last_decided_retire = -NEVER;
+  bit reserved_valid;
+  vcu_tag_t reserved_tag;
+
+  // Counts for the tests
+  int trap_count;
+  int trim_count;
+  int flush_kill_count;
+  int trap_kill_count;
+  int merged_kill_count;
+  int empty_trap_pulses;
+  int empty_trap_quiet;
+  int suppressed_events;
+  int dispatch_killed;
+  int reserved_count;
+  int window_drops;
+  int stop_withdraw_cycles;
+
+  // Decision of the cycle being checked
+  avc_trap_entry event_entry;
+  bit flush_ok;
+  scalar_tag_t flush_tag;
+
+  function new(avc_scoreboard sb);
+    super.new(sb);
+  endfunction
+
+  function avc_trap_entry at(int index);
+    avc_trap_entry e;
+    void'($cast(e, table_q[index]));
+    return e;
+  endfunction
+
+  // Kills leave gaps in the sequence numbers, so positions are searched
+  function int index_of(avc_entry e);
+    foreach (table_q[i]) if (table_q[i] == e) return i;
+    return table_q.size();
+  endfunction
+
+  function avc_trap_entry entry_of(int tag);
+    avc_trap_entry e;
+    if (by_tag[tag] == null) return null;
+    void'($cast(e, by_tag[tag]));
+    return e;
+  endfunction
+
+  function void clear_trap_state();
+    drain_end = -1;
+    last_decided_retire = -NEVER;
+    reserved_valid = 1'b0;
+    event_entry = null;
+    flush_ok = 1'b0;
+  endfunction
+
+  function bit in_window(int cycle);
+    return cycle <= drain_end;
+  endfunction
+
+  // Each cycle is checked when the next one is seen, because a retirement, a decision and a
+  // kill of cycle X are on the port in X + 1
+  function void step(int cycle, avc_in_t in, avc_out_t out, avc_instr presented);
+    if (held) begin
+      step_cycle(held_cycle, held_in, held_out, out, held_presented, in.rst_n !== 1'b1);
+      held = 1'b0;
+    end
+    if (in.rst_n !== 1'b1) begin
+      sb.cycle = cycle;
+      check_reset(cycle, out);
+      clear_trap_state();
+      return;
+    end
+    held = 1'b1;
+    held_cycle = cycle;
+    held_in = in;
+    held_out = out;
+    held_presented = presented;
+  endfunction
+
+  function void flush();
+    avc_out_t quiet;
+    if (!held) return;
+    quiet = held_out;
+    quiet.ret_valid = 1'b0;
+    quiet.ans_event_valid = 1'b0;
+    quiet.kill_valid = 1'b0;
+    step_cycle(held_cycle, held_in, held_out, quiet, held_presented, 1'b0);
+    held = 1'b0;
+  endfunction
+
+  function void step_cycle(int cycle, avc_in_t in, avc_out_t out, avc_out_t next, avc_instr presented,
+                           bit cut);
+    sb.cycle = cycle;
+    check_outputs(cycle, out);
+    check_settled(cycle, out);
+    expect_settled(cycle, in, out);
+    check_chain(cycle, out);
+    if (!cut) check_ready(cycle, in, out, next);
+    check_grants(cycle, in, out);
+    check_answers(cycle, out);
+    check_release(cycle, out);
+    event_entry = null;
+    flush_ok = 1'b0;
+    apply_xlate(cycle, in);
+    if (!cut) begin
+      decide(cycle, in, out, next);
+      check_retire(cycle, next);
+    end
+    apply_completions(cycle, in);
+    apply_dispatch(cycle, in, out, presented, cut);
+    apply_resolution(cycle, in);
+    if (!cut) apply_kill(cycle, next);
+    track_release_ready(cycle);
+    track_reserved(cycle);
+  endfunction
+
+  // Levels that stay fixed until interrupts and power control are built
+  function void check_outputs(int cycle, avc_out_t out);
+    logic [ERR_W-1:0] allowed;
+    allowed = expect_err_bits & err_predicted;
+    if ((out.err_status & ~allowed) !== '0)
+      sb.fail($sformatf("o_err_status %b, expected %b", out.err_status, allowed));
+    for (int b = 0; b < ERR_W; b++)
+      if (err_predicted[b] && cycle > err_cycle[b] + 3 && out.err_status[b] !== 1'b1)
+        sb.fail($sformatf("o_err_status bit %0d not set after the illegal input in cycle %0d", b,
+                          err_cycle[b]));
+    sb.check(out.irq_accept_valid === 1'b0, "o_irq_accept_valid high");
+    sb.check(out.fu_ce_req === '1, $sformatf("o_fu_ce_req %b, expected all high", out.fu_ce_req));
+    sb.check(out.lane_ce_req === '1, $sformatf("o_lane_ce_req %b, expected all high",
+                                               out.lane_ce_req));
+  endfunction
+
+  // Ready when a slot is free or the retiring entry frees one, and no drain window is open
+  function void check_ready(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
+    bit expected;
+    expected = !in_window(cycle) && (table_q.size() < NUM_ENTRIES || next.ret_valid === 1'b1);
+    if (table_q.size() == NUM_ENTRIES) begin
+      full_cycles++;
+      if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1) dispatch_on_retire++;
+    end
+    if (out.disp_ready !== expected)
+      sb.fail($sformatf("o_disp_ready %b with %0d entries, record next cycle %b, drain window to %0d",
+                        out.disp_ready, table_q.size(), next.ret_valid, drain_end));
+    if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1 && out.disp_tag !== vcu_tag_t'(next_tag))
+      sb.fail($sformatf("o_disp_tag %0d, expected %0d", out.disp_tag, next_tag));
+  endfunction
+
+  // Oldest decided entry, not retired, that is older than e
+  function avc_trap_entry decided_older(avc_trap_entry e);
+    for (int i = 0; i < table_q.size() && table_q[i] != e; i++) begin
+      avc_trap_entry d = at(i);
+      if (d.decided) return d;
+    end
+    return null;
+  endfunction
+
+  function void check_grants(int cycle, avc_in_t in, avc_out_t out);
+    for (int fu = 0; fu < NUM_FUS; fu++) begin
+      write_req_t req = in.wr_req[fu];
+      avc_trap_entry e;
+      avc_trap_entry blocker;
+      int group;
+      int field;
+      int k;
+      bit legal;
+      bit stopped;
+      bit decided_now;
+      int must;
+      int older;
+      int limit;
+      string what;
+      if (in.wr_req_valid[fu] !== 1'b1) begin
+        if (out.wr_grant[fu] !== 1'b0) sb.fail($sformatf("o_wr_grant[%0d] high without a request", fu));
+        continue;
+      end
+      e = entry_of(int'(req.tag));
+      group = int'(req.group);
+      field = int'(req.field);
+      what = $sformatf("FU %0d request tag %0d group %0d field %0d", fu, req.tag, group, field);
+      if (e == null) begin
+        if (in_window(cycle)) window_drops++;
+        else illegal(ERR_REPORT_FREE, cycle, {what, " for a free entry"});
+        sb.check(out.wr_grant[fu] === 1'b0, {what, ": granted for a free entry"});
+        continue;
+      end
+      if (!e.owns(group, field)) begin
+        illegal(ERR_GROUP_RANGE, cycle, {what, " outside ", e.name()});
+        sb.check(out.wr_grant[fu] === 1'b0, {what, ": granted outside its entry"});
+        continue;
+      end
+      if (int'(e.disp.op_class) != fu) sb.fail({what, ": testbench used the wrong FU for ", e.name()});
+      k = group * e.nf + field;
+      if (e.granted[k]) sb.fail({what, ": testbench requested a granted group again"});
+
+      // Stop point from the event cycle on
+      decided_now = e.decided && e.event_cycle <= cycle;
+      stopped = decided_now && group * e.elems >= e.stop;
+      if (stopped) begin
+        stop_withdraw_cycles++;
+        if (cycle > e.event_cycle)
+          sb.fail($sformatf("%s: testbench kept a request at or above the stop %0d after the event",
+                            what, e.stop));
+      end
+
+      if (e.is_store) begin
+        legal = !stopped;
+        must = stopped ? NEVER : e.disp_cycle + 1;
+
+        // Younger stores wait while a decided entry holds the reserved slot
+        blocker = decided_older(e);
+        if (blocker != null) begin
+          must = NEVER;
+          if (blocker.reserved_cycle != NEVER && cycle > blocker.reserved_cycle && out.wr_grant[fu] === 1'b1)
+            sb.fail($sformatf("%s: store write granted to the table entry %s while %s holds the reserved slot",
+                              what, e.name(), blocker.name()));
+        end
+      end else begin
+        older = older_mem_clear_cycle(index_of(e));
+        legal = e.resolved_cycle <= cycle && older < cycle && !stopped;
+        must = max2(e.resolved_cycle, older == -NEVER ? -NEVER : older + 2);
+        if (older == NEVER) must = NEVER;
+        must = max2(must, last_decided_retire + 2);
+        if (e.is_load) begin
+          int reached = e.frontier_cycle[group];
+          if (decided_now && !stopped && e.group_threshold(group) > e.stop) begin
+            // The partial group below the stop needs only the elements under f
+            must = max2(must, e.event_cycle + 2);
+          end else begin
+            legal = legal && reached < cycle;
+            must = reached == NEVER ? NEVER : max2(must, reached + 3);
+          end
+        end
+        if (stopped) must = NEVER;
+      end
+
+      if (out.wr_grant[fu] === 1'b1) begin
+        sb.grants++;
+        if (!legal)
+          sb.fail($sformatf("%s granted for %s: resolved from %0d, older memory cleared %0d, frontier %0d, %s",
+                            what, e.name(), e.resolved_cycle, older_mem_clear_cycle(index_of(e)),
+                            e.frontier, e.fault_text()));
+        limit = decided_now ? e.stop : e.evl;
+        if (out.wr_elem_limit[fu] !== VL_W'(limit))
+          sb.fail($sformatf("%s: o_wr_elem_limit %0d, expected %0d for %s", what,
+                            out.wr_elem_limit[fu], limit, e.name()));
+        e.granted[k] = 1'b1;
+        e.grant_cycle[k] = cycle;
+      end else if (out.wr_grant[fu] === 1'b0) begin
+        if (cycle >= must)
+          sb.fail($sformatf("%s not granted for %s, due by cycle %0d, %s", what, e.name(), must,
+                            e.fault_text()));
+      end else begin
+        sb.fail($sformatf("o_wr_grant[%0d] is %b", fu, out.wr_grant[fu]));
+      end
+    end
+  endfunction
+
+  // Cannot-trap horizon: in order, exactly once, never past an event of this cycle
+  function void check_answers(int cycle, avc_out_t out);
+    avc_trap_entry first;
+    if (out.ans_valid === 1'b1) begin
+      int last = -1;
+      int previous = last_ans_cycle;
+      for (int i = 0; i < table_q.size(); i++)
+        if (!table_q[i].answered && table_q[i].disp.stag == out.ans_stag) last = i;
+      if (last < 0) begin
+        sb.fail($sformatf("o_ans_stag %0d names no unanswered entry", out.ans_stag));
+      end else begin
+        for (int i = 0; i <= last; i++) begin
+          avc_trap_entry e = at(i);
+          if (e.answered) begin
+            if (e.event_cycle == cycle)
+              sb.fail($sformatf("horizon %0d passes %s in the cycle of its event", out.ans_stag, e.name()));
+            continue;
+          end
+          if (e.disp_cycle >= cycle) sb.fail({"answer in the dispatch cycle of ", e.name()});
+          if (e.is_mem && e.cleared_cycle >= cycle)
+            sb.fail($sformatf("cannot-trap answer before the memory entry cleared: %s, %s", e.name(),
+                              e.fault_text()));
+          if (e.is_mem)
+            max_mem_answer_wait = max2(max_mem_answer_wait, cycle - max2(e.cleared_cycle, previous));
+          previous = cycle;
+          e.answered = 1'b1;
+          e.ans_cycle = cycle;
+          if (e.instr != null) e.instr.ans_cycle = cycle;
+          sb.answers++;
+        end
+        last_ans_cycle = cycle;
+      end
+    end
+
+    // An event comes with every older entry answered
+    foreach (table_q[i]) begin
+      avc_trap_entry e = at(i);
+      if (e.event_cycle != cycle) continue;
+      for (int j = 0; j < i; j++)
+        if (!table_q[j].answered)
+          sb.fail($sformatf("event for %s while the older %s is unanswered", e.name(), table_q[j].name()));
+    end
+
+    // Arithmetic within 2 cycles and cleared memory within 4, as before
+    first = null;
+    foreach (table_q[i])
+      if (!table_q[i].answered) begin
+        first = at(i);
+        break;
+      end
+    if (first != null) begin
+      int due;
+      if (!first.is_mem) due = max2(first.disp_cycle, last_ans_cycle) + 2;
+      else if (first.cleared_cycle == NEVER) due = NEVER;
+      else due = max2(first.cleared_cycle, last_ans_cycle) + 4;
+      if (cycle >= due && !first.late) begin
+        first.late = 1'b1;
+        sb.fail($sformatf("entry not answered by cycle %0d: %s, %s", due, first.name(), first.timeline()));
+      end
+    end
+  endfunction
+
+  // Store release: age order, growing limit, below the frontier and the stop
+  function void check_release(int cycle, avc_out_t out);
+    avc_trap_entry e;
+    int limit;
+    int index;
+    if (out.rel_valid !== 1'b1) return;
+    sb.releases++;
+    e = entry_of(int'(out.rel.tag));
+    limit = int'(out.rel.limit);
+    if (e == null || !e.is_store) begin
+      sb.fail($sformatf("o_rel for tag %0d, which holds no store", out.rel.tag));
+      return;
+    end
+    index = index_of(e);
+    for (int i = 0; i < index; i++)
+      if (table_q[i].is_store && table_q[i].rel_done_cycle == NEVER)
+        sb.fail($sformatf("release of %s before the older store %s is released", e.name(),
+                          table_q[i].name()));
+    if (e.resolved_cycle > cycle) sb.fail({"release of an unresolved store ", e.name()});
+    if (older_mem_clear_cycle(index) >= cycle)
+      sb.fail({"release while an older memory entry has not cleared: ", e.name()});
+    if (limit > e.frontier)
+      sb.fail($sformatf("release limit %0d above the frontier %0d of %s", limit, e.frontier, e.name()));
+    if (e.fault_valid && limit > e.fault_elem)
+      sb.fail($sformatf("release limit %0d past the fault of %s, %s", limit, e.name(), e.fault_text()));
+    if (limit > e.evl) sb.fail($sformatf("release limit %0d above evl of %s", limit, e.name()));
+    if (!e.rel_any && limit <= e.vstart)
+      sb.fail($sformatf("first release limit %0d not above vstart of %s", limit, e.name()));
+    if (e.rel_any && limit < e.rel_limit)
+      sb.fail($sformatf("release limit fell from %0d to %0d for %s", e.rel_limit, limit, e.name()));
+    if (e.rel_ready_since != NEVER && cycle - e.rel_ready_since > max_release_wait) begin
+      max_release_wait = cycle - e.rel_ready_since;
+      release_wait_note = $sformatf("%s, %s, releasable from %0d", e.name(), e.timeline(),
+                                    e.rel_ready_since);
+    end
+    e.rel_any = 1'b1;
+    e.rel_limit = limit;
+    e.rel_ready_since = NEVER;
+    if (limit >= e.stop && e.rel_done_cycle == NEVER) e.rel_done_cycle = cycle;
+  endfunction
+
+  function bit flush_kills(avc_entry e);
+    return flush_ok && stag_older(flush_tag, e.disp.stag);
+  endfunction
+
+  // Trap or trim decided in this cycle, and the flush presented in it
+  function void decide(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
+    avc_trap_entry candidate = null;
+    int trigger = -NEVER;
+
+    // Flush legality: it names no resolved entry, else it is dropped whole
+    if (in.flush_valid === 1'b1) begin
+      string bad = "";
+      flush_tag = in.flush_stag;
+      foreach (table_q[i])
+        if (stag_older(flush_tag, table_q[i].disp.stag) && table_q[i].resolved_cycle <= cycle)
+          bad = table_q[i].name();
+      if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1 && horizon_valid &&
+          stag_older(flush_tag, in.disp.stag) && stag_covered(in.disp.stag, horizon))
+        bad = $sformatf("dispatch stag %0d", in.disp.stag);
+      if (bad != "") illegal(ERR_FLUSH_RESOLVED, cycle, $sformatf("flush %0d names the resolved %s", flush_tag, bad));
+      else flush_ok = 1'b1;
+    end
+
+    // Candidate: oldest unanswered entry, a memory entry whose fault settled before this cycle.
+    // Reports of this cycle are applied already, so an older entry cleared now lets the
+    // horizon pass it in the event cycle, while a fault settled now is decided next cycle.
+    foreach (table_q[i]) begin
+      avc_trap_entry e = at(i);
+      if (e.is_mem) trigger = max2(trigger, e.cleared_cycle == NEVER ? -NEVER : e.cleared_cycle);
+      if (e.answered || !e.is_mem) continue;
+      if (e.cleared_cycle != NEVER) continue;
+      if (e.fault_valid && e.settle_cycle < cycle) candidate = e;
+      break;
+    end
+    if (candidate != null) candidate.trigger = max2(candidate.settle_cycle, trigger);
+
+    if (next.ans_event_valid === 1'b1) begin
+      answer_t ev = next.ans_event;
+      avc_trap_entry e = entry_of(int'(ev.tag));
+      answer_kind_e kind;
+      string what = $sformatf("event %s tag %0d stag %0d cause %0d tval %h vstart %0d vl %0d",
+                              ev.kind.name(), ev.tag, ev.stag, ev.cause, ev.tval, ev.vstart, ev.vl);
+      if (e == null) begin
+        sb.fail({what, " for a free tag"});
+        return;
+      end
+      if (e != candidate) begin
+        sb.fail($sformatf("%s for %s (%s), expected %s", what, e.name(), e.fault_text(),
+                          candidate == null ? "no event" : candidate.name()));
+        return;
+      end
+      if (flush_kills(e)) begin
+        sb.fail($sformatf("%s sent although the flush %0d in its decision cycle removes it", what, flush_tag));
+        return;
+      end
+
+      // Fields from the lowest fault
+      kind = (e.disp.mem_mode == MEM_FOF && is_memory_class(e.disp.op_class) && e.fault_elem > 0) ?
+          ANS_TRIM : ANS_TRAP;
+      if (ev.kind !== kind) sb.fail($sformatf("%s: expected %s for %s", what, kind.name(), e.fault_text()));
+      if (ev.stag !== e.disp.stag) sb.fail($sformatf("%s: expected stag %0d", what, e.disp.stag));
+      if (kind == ANS_TRAP) begin
+        if (ev.cause !== e.fault_cause || ev.tval !== e.fault_tval || ev.vstart !== VSTART_W'(e.fault_elem) ||
+            ev.vl !== e.disp.vl)
+          sb.fail($sformatf("%s: expected cause %0d tval %h vstart %0d vl %0d", what, e.fault_cause,
+                            e.fault_tval, e.fault_elem, e.disp.vl));
+      end else begin
+        if (ev.cause !== '0 || ev.tval !== '0 || ev.vstart !== '0 || ev.vl !== VL_W'(e.fault_elem))
+          sb.fail($sformatf("%s: expected cause 0 tval 0 vstart 0 vl %0d", what, e.fault_elem));
+      end
+      e.kind = kind;
+      event_entry = e;
+    end else if (next.ans_event_valid !== 1'b0) begin
+      sb.fail($sformatf("o_ans_event_valid is %b", next.ans_event_valid));
+    end else if (candidate != null && flush_kills(candidate)) begin
+      suppressed_events++;
+    end else if (candidate != null && cycle + 1 >= candidate.trigger + 4 && !candidate.late_event) begin
+      candidate.late_event = 1'b1;
+      sb.fail($sformatf("no event by cycle %0d for %s, %s, trigger report in cycle %0d", candidate.trigger + 4,
+                        candidate.name(), candidate.fault_text(), candidate.trigger));
+    end
+  endfunction
+
+  // Retirement: the oldest entry, with the record of its outcome
+  function void check_retire(int cycle, avc_out_t next);
+    avc_trap_entry head;
+    int must;
+    logic [FFLAGS_W-1:0] fflags;
+    logic vxsat;
+    retire_outcome_e outcome;
+    int vstart;
+    int vl;
+    if (table_q.size() == 0) begin
+      if (next.ret_valid !== 1'b0) sb.fail("o_ret_valid with an empty table");
+      return;
+    end
+    head = at(0);
+    if (next.ret_valid !== 1'b1) begin
+      if (next.ret_valid !== 1'b0) sb.fail($sformatf("o_ret_valid is %b", next.ret_valid));
+      must = max2(head.disp_cycle + 2, last_ret_cycle + 1);
+      must = max2(must, head.owed_done() ? head.owed_last_cpl() + 2 : NEVER);
+      must = max2(must, head.resolved_cycle == NEVER ? NEVER : head.resolved_cycle + 1);
+      must = max2(must, head.answered ? head.ans_cycle + 1 : NEVER);
+      must = max2(must, head.rel_done_cycle == NEVER ? NEVER : head.rel_done_cycle + 1);
+      if (head.decided) must = max2(must, head.event_cycle + 1);
+      if (cycle + ret_lag >= must && !head.late_retire) begin
+        head.late_retire = 1'b1;
+        sb.fail($sformatf("head not retired by cycle %0d: %s, %s, %s", must, head.name(), head.timeline(),
+                          head.fault_text()));
+      end
+      return;
+    end
+
+    // Conditions
+    if (head.resolved_cycle > cycle) sb.fail({"retired unresolved: ", head.name()});
+    if (!head.answered || head.ans_cycle > cycle + ret_lag)
+      sb.fail({"retired before its answer: ", head.name()});
+    if (head.decided && head.event_cycle > cycle)
+      sb.fail($sformatf("record in the cycle of the event for %s", head.name()));
+    if (!head.owed_done() || head.owed_last_cpl() >= cycle)
+      sb.fail($sformatf("retired with groups %b of owed %b completed before this cycle: %s, %s", head.done,
+                        head.owed, head.name(), head.fault_text()));
+    if (head.rel_done_cycle > cycle)
+      sb.fail($sformatf("store retired with release limit %0d of %0d: %s", head.rel_limit, head.stop,
+                        head.name()));
+
+    // Expected record
+    outcome = RET_COMPLETE;
+    vstart = 0;
+    vl = int'(head.disp.vl);
+    fflags = head.fflags;
+    vxsat = head.vxsat;
+    if (head.decided) begin
+      logic [MAX_GROUPS-1:0] kept = head.below(head.stop) & head.done;
+      outcome = head.kind == ANS_TRAP ? RET_TRAPPED : RET_TRIMMED;
+      if (head.kind == ANS_TRAP) vstart = head.stop;
+      else vl = head.stop;
+      fflags = '0;
+      vxsat = 1'b0;
+      for (int k = 0; k < MAX_GROUPS; k++)
+        if (kept[k]) begin
+          fflags |= head.group_fflags[k];
+          vxsat |= head.group_vxsat[k];
+        end
+    end
+    if (next.ret.tag !== head.tag || next.ret.stag !== head.disp.stag)
+      sb.fail($sformatf("retire record tag %0d stag %0d, expected the oldest %s", next.ret.tag,
+                        next.ret.stag, head.name()));
+    if (next.ret.outcome !== outcome)
+      sb.fail($sformatf("retire outcome %s, expected %s for %s", next.ret.outcome.name(), outcome.name(),
+                        head.name()));
+    if (next.ret.vstart !== VSTART_W'(vstart) || next.ret.vl !== VL_W'(vl))
+      sb.fail($sformatf("retire vstart %0d vl %0d, expected %0d %0d for %s, %s", next.ret.vstart, next.ret.vl,
+                        vstart, vl, head.name(), head.fault_text()));
+    if (next.ret.fflags !== fflags || next.ret.vxsat !== vxsat)
+      sb.fail($sformatf("retire fflags %b vxsat %b, expected %b %b for %s, %s", next.ret.fflags,
+                        next.ret.vxsat, fflags, vxsat, head.name(), head.fault_text()));
+
+    // Free the slot; a dispatch in this cycle may take it
+    head.ret_cycle = cycle;
+    if (head.instr != null) begin
+      if (head.instr.retired || head.instr.squashed)
+        sb.fail({"instruction retired twice or after its kill: ", head.name()});
+      head.instr.retired = 1'b1;
+      head.instr.ret_cycle = cycle + ret_lag;
+      head.instr.ret = next.ret;
+    end
+    void'(table_q.pop_front());
+    by_tag[head.tag] = null;
+    last_ret_cycle = cycle + ret_lag;
+    if (head.decided) last_decided_retire = cycle;
+    if (reserved_valid && reserved_tag == head.tag) reserved_valid = 1'b0;
+    if (table_q.size() > 0) begin
+      avc_trap_entry next_head = at(0);
+      next_head.head_since = cycle + 1;
+    end
+    sb.retired++;
+  endfunction
+
+  // Translation reports: cleared ranges and the lowest fault
+  function void apply_xlate(int cycle, avc_in_t in);
+    avc_trap_entry touched[$];
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      xlate_t x = in.xlate[p];
+      avc_trap_entry e;
+      int lo;
+      int hi;
+      bit again;
+      string what;
+      if (in.xlate_valid[p] !== 1'b1) continue;
+      sb.xlates++;
+      e = entry_of(int'(x.tag));
+      lo = int'(x.lo);
+      hi = int'(x.hi);
+      what = $sformatf("translation report port %0d tag %0d %s [%0d, %0d]", p, x.tag,
+                       x.fault ? "fault" : "clear", lo, hi);
+      if (e == null && in_window(cycle)) begin
+        window_drops++;
+        continue;
+      end
+      if (e == null || !e.is_mem) begin
+        illegal(ERR_XLATE_FREE, cycle, {what, " for a free or arithmetic entry"});
+        continue;
+      end
+      again = 1'b0;
+      foreach (touched[i]) if (touched[i] == e) again = 1'b1;
+      if (x.fault) begin
+        if (lo < e.vstart || lo >= e.evl) begin
+          illegal(ERR_XLATE_RANGE, cycle, {what, " outside ", e.name()});
+          continue;
+        end
+        if (e.elem_clear[lo] || e.elem_fault[lo])
+          sb.fail($sformatf("%s: testbench reported element %0d twice", what, lo));
+        e.elem_fault[lo] = 1'b1;
+        if (!e.fault_valid || lo < e.fault_elem) begin
+          if (e.decided) sb.fail({what, ": testbench sent a lower fault after the decision"});
+          e.fault_valid = 1'b1;
+          e.fault_elem = lo;
+          e.fault_cause = x.cause;
+          e.fault_tval = x.tval;
+          e.settle_cycle = NEVER;
+        end
+      end else begin
+        if (lo < e.vstart || hi >= e.evl || hi < lo) begin
+          illegal(ERR_XLATE_RANGE, cycle, {what, " outside ", e.name()});
+          continue;
+        end
+        for (int i = lo; i <= hi; i++) begin
+          if ((e.elem_clear[i] && !again) || e.elem_fault[i])
+            sb.fail($sformatf("%s: testbench reported element %0d twice", what, i));
+          e.elem_clear[i] = 1'b1;
+        end
+      end
+      touched.push_back(e);
+    end
+
+    foreach (touched[i]) begin
+      avc_trap_entry e = touched[i];
+      while (e.frontier < e.evl && e.elem_clear[e.frontier]) e.frontier++;
+      for (int g = 0; g < MAX_GROUPS; g++)
+        if (e.frontier_cycle[g] == NEVER && e.group_threshold(g) <= e.frontier)
+          e.frontier_cycle[g] = cycle;
+      if (e.frontier >= e.evl && !e.fault_valid && e.cleared_cycle == NEVER) e.cleared_cycle = cycle;
+      if (e.fault_valid && e.settle_cycle == NEVER && e.frontier >= e.fault_elem) e.settle_cycle = cycle;
+    end
+  endfunction
+
+  function void apply_completions(int cycle, avc_in_t in);
+    for (int fu = 0; fu < NUM_FUS; fu++) begin
+      complete_t c = in.cpl[fu];
+      avc_trap_entry e;
+      int k;
+      string what;
+      if (in.cpl_valid[fu] !== 1'b1) continue;
+      sb.completions++;
+      e = entry_of(int'(c.tag));
+      what = $sformatf("FU %0d completion tag %0d group %0d field %0d", fu, c.tag, c.group, c.field);
+      if (e == null) begin
+        if (in_window(cycle)) window_drops++;
+        else illegal(ERR_REPORT_FREE, cycle, {what, " for a free entry"});
+        continue;
+      end
+      if (!e.owns(int'(c.group), int'(c.field))) begin
+        illegal(ERR_GROUP_RANGE, cycle, {what, " outside ", e.name()});
+        continue;
+      end
+      k = int'(c.group) * e.nf + int'(c.field);
+      if (e.done[k]) begin
+        illegal(ERR_DUP_COMPLETE, cycle, {what, " completed twice"});
+        continue;
+      end
+      if (!e.granted[k]) sb.fail({what, ": testbench completed a group before its grant"});
+      e.done[k] = 1'b1;
+      e.fflags |= c.fflags;
+      e.vxsat |= c.vxsat;
+      e.group_fflags[k] = c.fflags;
+      e.group_vxsat[k] = c.vxsat;
+      e.cpl_cycle[k] = cycle;
+      e.last_cpl_cycle = cycle;
+    end
+  endfunction
+
+  // Killed in this cycle by the event or by the flush
+  function bit killed_now(avc_entry e);
+    return (event_entry != null && e.seq > event_entry.seq) || flush_kills(e);
+  endfunction
+
+  function void apply_dispatch(int cycle, avc_in_t in, avc_out_t out, avc_instr presented, bit cut);
+    avc_trap_entry e;
+    vcu_tag_t tag;
+    avc_entry producer;
+    if (!(in.disp_valid === 1'b1 && out.disp_ready === 1'b1)) return;
+    if (by_tag[out.disp_tag] != null && !cut)
+      sb.fail($sformatf("dispatch given tag %0d, which is in use", out.disp_tag));
+    // Copy the tag first: Verilator 5.052 leaves struct fields unmasked in constructor arguments
+    tag = out.disp_tag;
+    e = new(in.disp, tag, next_seq, cycle);
+    next_seq++;
+    e.instr = presented;
+    if (table_q.size() == 0) e.head_since = cycle;
+    if (in.disp.no_stop && in.disp.group_mode == GRP_SINGLE && in.disp.vstart != '0)
+      illegal(ERR_REDUCE_VSTART, cycle, {"reduction with vstart not 0: ", e.name()});
+
+    // Live only while the named producer stays in flight and is not killed now
+    if (in.disp.chain_valid) begin
+      producer = by_tag[in.disp.chain_tag];
+      if (producer != null && !killed_now(producer)) begin
+        e.chain_live = 1'b1;
+        e.producer = producer;
+      end
+    end
+
+    if (horizon_valid && stag_covered(in.disp.stag, horizon)) e.resolved_cycle = cycle + 1;
+    table_q.push_back(e);
+    by_tag[out.disp_tag] = e;
+    next_tag = (int'(out.disp_tag) + 1) % NUM_ENTRIES;
+    sb.dispatched++;
+    if (presented != null) begin
+      presented.dispatched = 1'b1;
+      presented.tag = out.disp_tag;
+      presented.disp_cycle = cycle;
+      if (presented.seq != e.seq) sb.fail($sformatf("testbench sequence %0d, model %0d", presented.seq, e.seq));
+    end
+  endfunction
+
+  // Kill at the end of the cycle, broadcast in the next one
+  function void apply_kill(int cycle, avc_out_t next);
+    logic [NUM_ENTRIES-1:0] mask = '0;
+    avc_kill_rec rec;
+    int first = -1;
+    foreach (table_q[i])
+      if (killed_now(table_q[i])) begin
+        mask[table_q[i].tag] = 1'b1;
+        if (first < 0) first = i;
+      end
+
+    if (mask != '0) begin
+      if (next.kill_valid !== 1'b1 || next.kill_mask !== mask)
+        sb.fail($sformatf("kill broadcast valid %b mask %b, expected mask %b (%s%s)", next.kill_valid,
+                          next.kill_mask, mask, event_entry != null ? "event " : "",
+                          flush_ok ? $sformatf("flush %0d", flush_tag) : ""));
+    end else if (event_entry != null) begin
+      if (next.kill_valid === 1'b1 && next.kill_mask === '0) empty_trap_pulses++;
+      else if (next.kill_valid === 1'b0) empty_trap_quiet++;
+      else sb.fail($sformatf("kill broadcast valid %b mask %b after an event with nothing younger",
+                             next.kill_valid, next.kill_mask));
+    end else if (next.kill_valid !== 1'b0) begin
+      sb.fail($sformatf("kill broadcast valid %b mask %b, no kill expected", next.kill_valid, next.kill_mask));
+    end
+
+    // Record and apply the decision
+    if (event_entry != null) begin
+      avc_trap_entry e = event_entry;
+      avc_event_rec ev = new();
+      e.decided = 1'b1;
+      e.decide_cycle = cycle;
+      e.event_cycle = cycle + 1;
+      e.stop = e.fault_elem;
+      e.owed = (e.groups & e.below(e.stop)) | e.granted;
+      e.answered = 1'b1;
+      e.ans_cycle = cycle + 1;
+      last_ans_cycle = max2(last_ans_cycle, cycle + 1);
+      if (e.is_store && e.rel_limit >= e.stop && e.rel_done_cycle == NEVER) e.rel_done_cycle = cycle;
+      if (e.kind == ANS_TRAP) trap_count++;
+      else trim_count++;
+      sb.answers++;
+      ev.cycle = cycle + 1;
+      ev.answer = next.ans_event;
+      ev.instr = e.instr;
+      ev.trigger = e.trigger;
+      ev.latency = ev.cycle - e.trigger;
+      max_trap_latency = max2(max_trap_latency, ev.latency);
+      events.push_back(ev);
+      if (e.instr != null) begin
+        e.instr.event_cycle = cycle + 1;
+        e.instr.answer = next.ans_event;
+        e.instr.ans_cycle = cycle + 1;
+      end
+    end
+    if (first < 0) begin
+      if (next.kill_valid === 1'b1) drain_end = cycle + KILL_DRAIN;
+      return;
+    end
+
+    rec = new();
+    rec.cycle = cycle + 1;
+    rec.mask = mask;
+    rec.by_trap = event_entry != null;
+    rec.by_flush = flush_ok;
+    if (event_entry != null && flush_ok) merged_kill_count++;
+    else if (event_entry != null) trap_kill_count++;
+    else flush_kill_count++;
+    next_tag = int'(table_q[first].tag);
+    for (int i = table_q.size() - 1; i >= first; i--) begin
+      avc_entry e = table_q[i];
+      e.ret_cycle = cycle;
+      by_tag[e.tag] = null;
+      if (e.disp_cycle == cycle) dispatch_killed++;
+      if (e.instr != null) begin
+        e.instr.squashed = 1'b1;
+        e.instr.kill_cycle = cycle;
+        rec.instrs.push_front(e.instr);
+      end
+      if (reserved_valid && reserved_tag == e.tag) reserved_valid = 1'b0;
+      sb.squashed++;
+      table_q.delete(i);
+    end
+    kills.push_back(rec);
+    drain_end = cycle + KILL_DRAIN;
+  endfunction
+
+  // A decided head that is resolved and still owes work moves to the reserved slot
+  function void track_reserved(int cycle);
+    avc_trap_entry head;
+    if (table_q.size() == 0) return;
+    head = at(0);
+    if (head.decided && head.reserved_cycle == NEVER && head.event_cycle <= cycle &&
+        head.resolved_cycle <= cycle && head.owes()) begin
+      head.reserved_cycle = cycle + 1;
+      reserved_valid = 1'b1;
+      reserved_tag = head.tag;
+      reserved_count++;
+    end
+  endfunction
+
+  function string trap_counts();
+    return $sformatf("traps %0d trims %0d, kills by trap %0d by flush %0d merged %0d, dispatches killed %0d, suppressed events %0d, empty trap kills pulsed %0d quiet %0d, reserved %0d, window drops %0d, max trap latency %0d",
+                     trap_count, trim_count, trap_kill_count, flush_kill_count, merged_kill_count,
+                     dispatch_killed, suppressed_events, empty_trap_pulses, empty_trap_quiet,
+                     reserved_count, window_drops, max_trap_latency);
+  endfunction
+endclass
