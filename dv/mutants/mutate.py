@@ -179,7 +179,8 @@ def draw(args, root, build):
     rows = read_table(table) if table.exists() else []
     taken = {(row["file"], row["old"]) for row in rows}
     files = sorted(path for path in (root / "rtl").glob("avc_*.sv")
-                   if path.name not in ("avc_pkg.sv", f"{args.clock_gate}.sv"))
+                   if path.name not in ("avc_pkg.sv", f"{args.clock_gate}.sv")
+                   and (not args.files or path.name in args.files))
     classes = {"control": [], "data": []}
     lookup = {}
 
@@ -347,6 +348,7 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", default="andradite-1")
     drawing.add_argument("--clock-gate", default="avc_clock_gate")
+    drawing.add_argument("--files", nargs="*", default=[], help="draw only from these RTL file names")
     running = commands.add_parser("run")
     running.add_argument("--ci", action="store_true")
     running.add_argument("--record", action="store_true")
