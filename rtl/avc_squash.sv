@@ -57,6 +57,7 @@ module avc_squash
 
     // Kill
     output logic [NUM_ENTRIES-1:0] o_kill_mask,
+    output logic [NUM_ENTRIES-1:0] o_kill_other,
     output logic                   o_kill_dispatch,
     output logic                   o_drain,
     output logic                   o_broadcast_valid,
@@ -116,7 +117,8 @@ module avc_squash
   // Kill past the trap point and the interrupt point
   logic [NUM_ENTRIES-1:0] decide_suffix;
   logic [NUM_ENTRIES-1:0] point_suffix;
-  logic [NUM_ENTRIES-1:0] point_mask;
+  logic [NUM_ENTRIES-1:0] decide_mask;
+  logic [NUM_ENTRIES-1:0] interrupt_mask;
   logic point_alloc;
 
   always_comb begin
@@ -128,7 +130,8 @@ module avc_squash
     if (i_point_valid) begin
       point_suffix = from_point(i_point_tag[ENTRY_BITS-1:0], i_point_inclusive, head_index);
     end
-    point_mask = (decide_suffix | point_suffix) & member;
+    decide_mask = decide_suffix & member;
+    interrupt_mask = point_suffix & member;
   end
 
   // A dispatch in this cycle is younger than every table entry, so any point kill takes it.
@@ -161,7 +164,12 @@ module avc_squash
   logic [NUM_ENTRIES-1:0] broadcast_nxt;
   logic any_kill;
 
-  assign o_kill_mask = point_mask | flush_mask;
+  // Keep this cycle's trap decision out of the other sources' mask
+  // A decision kills only entries younger than the decided one, which are
+  // never answered or released yet, so the answer horizon and the store
+  // release take o_kill_other and keep the decision off their timing paths.
+  assign o_kill_other = interrupt_mask | flush_mask;
+  assign o_kill_mask = decide_mask | o_kill_other;
   assign o_kill_dispatch = point_alloc || flush_alloc;
   assign broadcast_nxt = o_kill_mask | (alloc_hit & {NUM_ENTRIES{o_kill_dispatch}});
   assign any_kill = |broadcast_nxt;

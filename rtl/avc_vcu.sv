@@ -128,6 +128,7 @@ module avc_vcu
 
   // Squash
   logic [NUM_ENTRIES-1:0] kill_mask;
+  logic [NUM_ENTRIES-1:0] kill_other;
   logic kill_dispatch;
   logic drain;
   logic kill_valid;
@@ -285,6 +286,7 @@ module avc_vcu
       .i_point_tag         ('0),
       .i_point_inclusive   (1'b0),
       .o_kill_mask         (kill_mask),
+      .o_kill_other        (kill_other),
       .o_kill_dispatch     (kill_dispatch),
       .o_drain             (drain),
       .o_broadcast_valid   (kill_valid),
@@ -366,7 +368,7 @@ module avc_vcu
       .i_resolved      (resolved),
       .i_entry         (entry),
       .i_head          (head),
-      .i_kill_mask     (kill_mask),
+      .i_kill_mask     (kill_other),
       .i_retire        (retire),
       .i_drain         (drain),
       .i_cleared       (cleared),
@@ -406,7 +408,7 @@ module avc_vcu
       .i_head           (head),
       .i_reserved_valid (reserved_valid),
       .i_reserved_tag   (reserved_tag),
-      .i_kill_mask      (kill_mask),
+      .i_kill_mask      (kill_other),
       .i_cleared        (cleared),
       .i_settled        (settled),
       .i_fault_elem     (fault_elem),
