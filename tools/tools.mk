@@ -10,3 +10,7 @@ SIM_FAIL_RE = ^(ERROR|FATAL):|\[ProcAssertFail\]|assertion failed
 
 # Check the elaborated design for latches, loops and bad drivers
 ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(ICG_CELL) --ours $(CELL_STUBS) --empty-blackboxes -F $(RTL_LIST)
+
+# Synthesize at the slow corner and check the reports
+SYNTH_RUN = gatesyn --run-record $(SYNTH_DIR)/synth_run.json tools/synth.tcl $(SYNTH_DIR) $(TOP) \
+  $(SYNTH_RESET) $(ICG_CELL) $(SYNTH_SDC) $(JOBS) "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" $(SYNTH_SOURCES)

@@ -1,0 +1,140 @@
+# Slow-corner synthesis
+
+lassign $argv out_dir top reset_port clock_gate_cell sdc threads libraries dont_use
+set sources [lrange $argv 8 end]
+
+proc progress {text} {
+  puts "synth: $text"
+  flush stdout
+}
+
+proc fail {text} {
+  puts "synth: FAIL: $text"
+  exit 1
+}
+
+# Read libraries and sources
+progress "reading [llength $libraries] libraries and [llength $sources] sources"
+set_thread_count $threads
+read_liberty $libraries
+set_dont_use $dont_use
+set_design_rules -same_polarity
+set_reset_inputs $reset_port
+
+# Leave the clock tree out of the estimate
+# The reports take clocks as ideal. With the estimated tree, inputs gained its
+# latency, and synthesis left input paths that missed in the reports.
+set_layout_estimate -figures {latency 0}
+read_rtl -top $top {*}$sources
+read_sdc $sdc
+
+# Build the netlist
+progress "synthesizing $top"
+set start [clock seconds]
+synthesize
+set seconds [expr {[clock seconds] - $start}]
+write_netlist $out_dir/$top.v
+progress "netlist written after $seconds s"
+
+# Write the tool reports
+# Slacks are taken at the period of the constraints, with ideal clocks.
+progress "writing reports"
+report_results > $out_dir/synth_results.txt
+report_design_area > $out_dir/synth_area.txt
+report_cell_usage -flat >> $out_dir/synth_area.txt
+report_checks -path_count 5 -as_given > $out_dir/synth_paths.txt
+set groups [list \
+    "input to register" [all_inputs] [all_registers -data_pins] \
+    "register to register" [all_registers -cells] [all_registers -data_pins] \
+    "register to output" [all_registers -cells] [all_outputs] \
+    "input to output" [all_inputs] [all_outputs]]
+close [open $out_dir/synth_groups.txt w]
+foreach {group from to} $groups {
+  set file [open $out_dir/synth_groups.txt a]
+  puts $file "== $group"
+  close $file
+  report_checks -from $from -to $to -path_count 5 -format end -as_given >> $out_dir/synth_groups.txt
+}
+report_checks -from [get_ports {i_wr_req_valid i_wr_req}] \
+    -to [get_ports {o_wr_grant o_wr_elem_limit}] -as_given > $out_dir/synth_grant.txt
+report_estimate -path_count 4 > $out_dir/synth_estimate.txt
+report_check_types > $out_dir/synth_limits.txt
+
+# Count registers by their clock
+set registers 0
+set gated 0
+set gates [dict create]
+set ungated_by_module [dict create]
+foreach pin [all_registers -clock_pins] {
+  incr registers
+  set driver ""
+  foreach other [get_pins -of_objects [get_nets -of_objects $pin]] {
+    if {[get_property $other direction] eq "output"} {
+      set driver [get_cells -of_objects $other]
+    }
+  }
+  if {$driver ne "" && [get_property $driver ref_name] eq $clock_gate_cell} {
+    incr gated
+    dict incr gates [get_full_name $driver]
+  } else {
+    set name [get_full_name [get_cells -of_objects $pin]]
+    set module [expr {[string first . $name] < 0 ? $top : [lindex [split $name .] 0]}]
+    dict incr ungated_by_module $module
+  }
+}
+set flops [open $out_dir/synth_flops.txt w]
+puts $flops "registers $registers"
+puts $flops "behind $clock_gate_cell [dict size $gates] gates: $gated"
+puts $flops "on the ungated clock: [expr {$registers - $gated}]"
+dict for {module count} $ungated_by_module {
+  puts $flops "  $module $count"
+}
+close $flops
+
+# Write the summary
+set slack [worst_slack -max -as_given]
+set area_file [open $out_dir/synth_area.txt]
+set found [regexp {area ([0-9.]+)} [read $area_file] -> area]
+close $area_file
+if {!$found} {
+  fail "no total area in the area report"
+}
+set summary [open $out_dir/synth_summary.txt w]
+puts $summary "area [format %.1f $area] um2"
+puts $summary "registers $registers, $gated behind clock gates, [expr {$registers - $gated}] on the ungated clock"
+puts $summary "worst setup slack [format %.1f $slack] ps"
+puts $summary "total negative slack [format %.1f [total_negative_slack -max -as_given]] ps"
+puts $summary "synthesis time $seconds s"
+close $summary
+set summary [open $out_dir/synth_summary.txt]
+puts -nonewline [read $summary]
+close $summary
+
+# Check the reports
+foreach name {results area paths groups grant estimate limits flops summary} {
+  set file $out_dir/synth_$name.txt
+  if {![file exists $file] || [file size $file] == 0} {
+    fail "report $name is missing or empty"
+  }
+}
+set paths [open $out_dir/synth_paths.txt]
+set text [read $paths]
+close $paths
+if {![regexp {slack \((met|violated)\)} $text]} {
+  fail "no timed path in the path report"
+}
+set file [open $out_dir/synth_groups.txt]
+set text [read $file]
+close $file
+foreach {group from to} $groups {
+  if {![regexp "== $group\nEndpoint \[^\n\]*, slack -?\[0-9.\]+" $text]} {
+    fail "no $group path in the group report"
+  }
+}
+if {$slack >= 1e29} {
+  fail "no path is timed"
+}
+if {$slack < 0} {
+  fail "worst setup slack is [format %.1f $slack] ps"
+}
+progress "timing met, worst setup slack [format %.1f $slack] ps"
