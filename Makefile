@@ -45,6 +45,8 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage in Verilator"
 	@echo "make mutants   every row of dv/mutants/mutants.tsv"
 	@echo "make ci        lint, elab, the mutants marked for CI, then test"
+	@echo "make synth     synthesis of the full design at the slow corner, outside CI"
+	@echo "make model     the Murphi models of the commit protocol, outside CI"
 	@echo "make clean     remove $(BUILD)/"
 
 # Refuse to run without every tool, or with a Verilator older than 5.052

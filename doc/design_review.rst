@@ -51,7 +51,8 @@ Plan review
      - High
      - The kill applies to the table's next state and includes a same-cycle
        dispatch inside the killed suffix.
-     - Not built yet (squash unit)
+     - ``dir_kill_dispatch_trap``, ``dir_kill_dispatch_trim``,
+       ``dir_kill_dispatch_flush``
    * - R5
      - vnsrl.wi at SEW 32 and vl 4 needs lanes 0 and 1 for its destination,
        but its 64-bit sources sit in lanes 2 and 3, which stay gated.
@@ -78,21 +79,21 @@ Plan review
        prefix.
      - High
      - A segment access tracks nf*EMUL groups, numbered element-group-major.
-     - ``dir_segment`` (faults mid-group not built yet)
+     - ``dir_segment``, ``dir_segment_fault``
    * - R9
      - A full table whose head load faults at element 200 cannot be empty 16
        cycles after the trap report while its lower groups wait on L2.
      - High
      - A decided trap or trim at the head with owed groups moves to a reserved
        slot and the table accepts dispatch behind it.
-     - Not built yet (fault horizon)
+     - ``dir_reserved_slot``, ``trap_full_table``
    * - R10
      - Answers one a cycle put a trap behind k cleared arithmetic entries at
        5 + k cycles, and settling through the frontier took a fifth stage.
      - High
      - The answer port carries a cannot-trap horizon plus one event, and
        settle is computed from the bitmap.
-     - Horizon built; trap latency not built yet
+     - ``trap_latency``, ``dir_trap_behind_arith``
    * - R11
      - A younger vadd waited about two cycles per older load for its grant,
        and a full table lost a dispatch cycle per retirement.
