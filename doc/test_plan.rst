@@ -1,0 +1,107 @@
+Test plan
+=========
+
+Every test runs under the simulator from a random two-state start of the
+design, on the fixed seeds listed in ``dv/tests.list``, with the design's
+assertions on. The top-level tests share one transaction-level reference model
+that was written from the interface specification alone. It checks every
+answer, kill, grant, release and retire record, and the three invariants:
+every dispatched instruction retires or is squashed exactly once and in order,
+no store element at or past a trap point is released and no younger write is
+granted ahead of an unresolved older memory entry, and the accrued flags equal
+the OR over the retired element groups. A test passes when the simulator exits
+0 and the log ends with ``TEST PASSED``.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+     - What they show
+   * - Main path
+     - ``random_mix``, ``random_short_vl``, ``full_table``
+     - Random traffic on all five FUs with backpressure, short tails and
+       fractional LMUL, and a full table with dispatch on retirement
+   * - Reset
+     - ``reset_midtraffic``
+     - Reset under traffic several times, no transfer during reset, outputs
+       low, and a dispatch in the first cycle after reset
+   * - Group ranges
+     - ``dir_short_tail``, ``dir_resume_vstart``, ``dir_resume_vstart_ge_vl``,
+       ``dir_whole_mask``, ``dir_segment``, ``dir_moves``
+     - Short tails at each EEW, vstart above zero and at or above vl for every
+       class, whole-register and mask accesses with vl = 0, short and full,
+       segment accesses, whole-register and scalar-result moves
+   * - Grants and release
+     - ``dir_grant_latency``, ``dir_store_release``, ``dir_chain_retire``
+     - Grant within two cycles of the clearing report, stores retiring only
+       after their release, and a chained consumer dispatched as its producer
+       retires on a full table
+   * - Faults and answers
+     - ``random_faults``, ``dir_lower_fault_later``, ``dir_fof_zero_vs_later``,
+       ``trap_latency``, ``dir_trap_behind_arith``
+     - Faults on every memory mode, a lower fault after a higher one,
+       fault-only-first at element 0, at a later element and at vstart, and
+       the trap latency, printed by the test
+   * - Stop point
+     - ``dir_segment_fault``, ``dir_store_trap_release``
+     - Per-field stop of a segment access, the element limit, and release
+       below the trap point
+   * - Kills and recovery
+     - ``random_flush``, ``dir_flush_with_trap_older``,
+       ``dir_flush_with_trap_younger``, ``dir_kill_dispatch_trap``,
+       ``dir_kill_dispatch_trim``, ``dir_kill_dispatch_flush``,
+       ``dir_drain_restart``
+     - Flushes mixed with traps, a flush in the cycle of a trap decision,
+       older and younger, kill and dispatch in one cycle for each source, and
+       a kill during an open drain window
+   * - Reserved slot
+     - ``trap_full_table``, ``dir_reserved_slot``
+     - A trap at the head of a full table with lower groups in flight, the
+       empty-table latency printed by the test, a second decided trap waiting
+       at the head, and grants held behind the reserved entry
+   * - Protocol errors
+     - ``dir_protocol_errors``
+     - Every sticky error bit, with the other entries unaffected
+
+The translation tracker has a bench of its own, ``tb_xlate_track``, with its
+own model of the element bitmaps, the frontier and the fault record.
+
+Planned tests
+-------------
+
+The cases below belong to logic that is not built yet. Each is written
+against the rules already fixed in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected
+   * - Interrupt behind an LMUL=8 vmacc whose group 2 is still outstanding
+       at the accept
+     - No grant of group 3 or above after the accept, retirement with
+       vstart at group 3
+   * - Interrupt behind a load with a settled fault at element 40 and granted
+       groups 0 and 1
+     - Accept with vstart 40, never 64
+   * - Interrupt with a reduction as the youngest written entry, followed by
+       an unresolved branch and a vadd
+     - Accept after the reduction, with its scalar tag and the after flag,
+       and every younger entry killed
+   * - Interrupt behind vcompress.vm and viota.m with groups granted
+     - Never stopped mid-instruction
+   * - Interrupt behind a long vadd with a younger writer, behind a partly
+       translated load, behind a stream of resolved vfmaccs, with an empty
+       table, together with a trap and with a flush
+     - Accept within 12 cycles behind arithmetic, the older event wins
+   * - Idle after traffic
+     - Every clock-enable request low after 32 idle cycles, at most 5% of
+       the flops enabled
+   * - Narrowing, gather and indexed instructions at short vl after idle
+     - Every lane that a source or index uses is awake before dispatch
+   * - Commit-stall mix with translations answered within three cycles
+     - Commit-caused stalls under 2% of FU busy cycles

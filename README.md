@@ -30,8 +30,10 @@ on ASAP7.
 | --- | --- |
 | `rtl/` | The RTL, one module a file, listed in `rtl/avc_vcu.f` |
 | `dv/` | The class-based testbench, the reference model, the unit bench of the translation tracker, the test list and the mutation table |
-| `doc/` | `interface.rst` (the port-level specification) and `design_review.rst` |
+| `doc/` | `interface.rst` (the port-level specification), `design_review.rst` and `test_plan.rst` |
 | `sw/` | `avc_regs.h`, the CSR numbers, trap causes and encodings that software sees |
+| `syn/` | The constraints and the synthesis make include |
+| `model/` | The Murphi models of the commit protocol |
 | `tools/` | Everything that names the synthesis, layout, simulation and equivalence tools, with their versions (`tools/README.rst`) |
 
 ## Running
@@ -50,7 +52,10 @@ driven nets), the mutants marked for CI, and `make test` (every test in
 design). Select tests with `make test TESTS=tb:random_mix`. `make coverage`
 builds the same tests in Verilator and reports line and branch coverage.
 `make mutants` runs every row of `dv/mutants/mutants.tsv`, which lists
-deliberate test bugs applied to a copy of `rtl/` under `build/`.
+deliberate test bugs applied to a copy of `rtl/` under `build/`. Outside CI,
+`make synth` synthesizes the full design at the slow corner and fails on
+negative slack, and `make model` checks the Murphi models. The tools that run
+each step are listed in `tools/README.rst`.
 
 ## Features that work
 
@@ -61,31 +66,51 @@ deliberate test bugs applied to a copy of `rtl/` under `build/`.
 - Element-cleared tracking from two translation reports a cycle, the frontier,
   write grants held behind unresolved or uncleared older memory entries, load
   grants by frontier, and store release in age order.
-- The cannot-trap answer horizon, accrued flags per group, the settled query,
-  and in-order retirement at one a cycle, with a slot retiring in a cycle
-  counting as free for dispatch in that cycle.
+- The lowest fault of every memory entry, settled straight from the element
+  bitmap, and trap and trim answers in program order behind the cannot-trap
+  horizon. Grants, store release and accrued flags stop at the faulting
+  element.
+- One age-compare kill for traps, trims and scalar flushes, applied to the
+  table's next state, with the kill broadcast and the drain window. A trapping
+  load that still owes lower groups retires from a reserved slot while the
+  table accepts new instructions.
+- Accrued flags per group, the settled query, and in-order retirement at one a
+  cycle with the complete, trapped and trimmed outcomes. A slot retiring in a
+  cycle counts as free for dispatch in that cycle.
 - Sticky protocol error status.
 
 ## Not yet active
 
 These ports are in place with their final types but their logic is not built.
-Their outputs are held idle.
 
 | Ports | Held at |
 | --- | --- |
-| `o_ans_event_valid`, `o_ans_event` (trap and trim answers) | low |
-| `i_flush_valid`, `i_flush_stag` (scalar flush) | ignored |
-| `o_kill_valid`, `o_kill_mask` | low |
 | `i_irq_pending`, `o_irq_accept_valid`, `o_irq_accept` | ignored, low |
 | `i_wake_valid`, `i_wake`, `o_fu_ce_req`, `i_fu_ce_ack`, `o_lane_ce_req`, `i_lane_ce_ack` | requests high from the first cycle after reset, acknowledges ignored |
 
 ## Measured results
 
-| Figure | Value | Make target |
-| --- | --- | --- |
-| Tests | 35 of 35 pass | `make test` |
+| Figure | Target | Value | Make target |
+| --- | --- | --- | --- |
+| Tests | all pass | 61 of 61 | `make test` |
+| Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
+| Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +11.4 ps | `make synth` |
+| Area before placement | none | 7,475 um2 | `make synth` |
+| Flops, and those behind clock gates | none | 8,517 and 7,636 | `make synth` |
+| Mutants killed or proved equivalent | every row but two waived | 32 rows: 29 killed, 1 proved equivalent, 2 waived | `make mutants` |
+
+The synthesis figures come from the synthesis tool's own estimate of the
+layout, with ideal clocks. Place and route has not been run.
 
 ## Known issues
 
-- No trap, trim, kill, flush, interrupt or clock-enable logic yet (see above).
-- No synthesis run, formal proof or coverage goal yet.
+- No interrupt or clock-enable logic yet (see above).
+- 881 of the 8,517 flops (10.3%) sit on the ungated clock, according to
+  `make synth`. The requirement allows at most 5% of the flops enabled after 32
+  idle cycles. The idle test that measures it comes with the power unit, and
+  some of these flops will have to move behind enables.
+- The commit-stall figure, the settled query's tests, formal proofs, the
+  coverage goal and the cross-check replay are not built yet.
+- The setup slack before placement is 11.4 ps, which leaves little margin for
+  the layout.
