@@ -250,13 +250,20 @@ def apply(row, root, folder):
 
 
 # Prove a mutant equal to the design with Yosys' equivalence engine
+# The clock-gate cell is read as a black box, so a proof that needs its
+# function stops with an error instead of passing.
+ICG_STUB = "(* blackbox *)\nmodule ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK);\nendmodule\n"
+
+
 def prove(row, root, folder):
     module = Path(row["file"]).stem
     sources = lambda tree: " ".join(str(tree / "rtl" / name) for name in
                                     ("avc_pkg.sv", "avc_clock_gate.sv", Path(row["file"]).name))
+    (folder / "icg_stub.v").write_text(ICG_STUB)
     steps = []
     for name, tree in (("gold", root), ("gate", folder)):
-        steps += [f"read_slang --top {module} {sources(tree)}", f"hierarchy -top {module}",
+        steps += [f"read_verilog -lib {folder / 'icg_stub.v'}",
+                  f"read_slang --top {module} {sources(tree)}", f"hierarchy -top {module}",
                   "proc", "memory", "flatten", "opt_clean", f"rename {module} {name}", f"design -stash {name}"]
     steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
               "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
