@@ -159,8 +159,9 @@ The group mode given at dispatch sets the range of groups:
 A segment access with ``nf`` fields (``nf_m1 = nf - 1``) tracks ``nf`` groups
 for each element group, numbered element-group-major as ``g*nf + field``. The
 scalar core never dispatches a segment access whose last tracked group number
-exceeds 7. FUs and the LSU name a group by its element group and field, so for
-every access that is not a segment access the field is 0.
+exceeds 7, and one that does is a protocol error. FUs and the LSU name a group
+by its element group and field, so for every access that is not a segment
+access the field is 0.
 
 An entry with no groups has no elements, is cleared at dispatch and has
 completed all its groups at dispatch.
@@ -630,6 +631,10 @@ set at most 3 cycles after the offending input and stays high until reset. None 
    * - 7
      - ``ERR_XLATE_FREE``
      - Translation report for a free entry or for an arithmetic entry
+   * - 8
+     - ``ERR_SEGMENT_RANGE``
+     - Segment access whose last tracked group number exceeds 7; it is
+       accepted, and its groups above 7 are not tracked
 
 Requests that meet
 ------------------

@@ -178,17 +178,27 @@ module avc_intake
   assign reduce_vstart = o_alloc && i_disp.no_stop && (i_disp.group_mode == GRP_SINGLE)
       && (i_disp.vstart != '0);
 
+  // Flag a segment access that tracks more groups than an entry holds
+  logic segment_range;
+  logic segment_range_r;
+
+  assign segment_range = o_alloc && is_segment && has_groups
+      && (VL_W'(last_flat) > VL_W'(MAX_GROUPS - 1));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reduce_vstart_r <= 1'b0;
+      segment_range_r <= 1'b0;
     end else begin
       reduce_vstart_r <= reduce_vstart;
+      segment_range_r <= segment_range;
     end
   end
 
   always_comb begin
     o_error = '0;
     o_error[ERR_REDUCE_VSTART] = reduce_vstart_r;
+    o_error[ERR_SEGMENT_RANGE] = segment_range_r;
   end
 
   // Assertions
@@ -231,6 +241,9 @@ module avc_intake
 
   a_reduce_vstart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !reduce_vstart);
+
+  a_segment_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !segment_range);
 
 `endif
 

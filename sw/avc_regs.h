@@ -63,6 +63,7 @@
 #define AVC_ERR_CE_HANDSHAKE   5u
 #define AVC_ERR_GROUP_RANGE    6u
 #define AVC_ERR_XLATE_FREE     7u
-#define AVC_ERR_WIDTH          8u
+#define AVC_ERR_SEGMENT_RANGE  8u
+#define AVC_ERR_WIDTH          9u
 
 #endif /* AVC_REGS_H */
