@@ -84,6 +84,13 @@ class avc_fu_model;
     return a.instr.seq < b.instr.seq || (a.instr.seq == b.instr.seq && a.order < b.order);
   endfunction
 
+  function bit older_ready(avc_fu_job job);
+    foreach (waiting[i])
+      if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests && older_job(waiting[i], job))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   function avc_fu_job take(int index);
     avc_fu_job job = waiting[index];
     waiting.delete(index);
@@ -103,6 +110,13 @@ class avc_fu_model;
     in.wr_req[fu] = random_write_req_t();
     in.cpl_valid[fu] = 1'b0;
     in.cpl[fu] = random_complete_t();
+
+    // Give way to an older ready group, so a blocked request never stands in front of it
+    if (request != null && knobs.fu_age_order && older_ready(request)) begin
+      request.ready_cycle = cycle;
+      waiting.push_back(request);
+      request = null;
+    end
 
     // Withdraw a request that waits too long or by chance
     if (request != null && (held >= int'(knobs.fu_hold_max) || chance(int'(knobs.fu_withdraw_pct)))) begin

@@ -51,6 +51,9 @@ class avc_knobs;
   int resume_wait_pct;
   int resume_past_vl_pct;
 
+  // Functional-unit request order, off unless a test sets it
+  bit fu_age_order;
+
   // Run control, set by the test
   int num_instrs = 2000;
   bit random_traffic = 1'b1;

@@ -19,5 +19,7 @@ package avc_tb_pkg;
   `include "avc_tests.svh"
   `include "avc_trap_tests.svh"
   `include "avc_directed_tests.svh"
+  `include "avc_replay_tests.svh"
+  `include "avc_commit_tests.svh"
 
 endpackage
