@@ -21,7 +21,7 @@ ASAP7_SEQ_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ
 CELL_STUBS := $(BUILD)/cells/$(ICG_CELL).v
 
 include tools/tools.mk
-include $(wildcard syn/syn.mk model/model.mk)
+include $(wildcard syn/syn.mk model/model.mk dv/replay.mk)
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/lint_waivers.vlt)
 SLANG_LINT = slang --top $(TOP) -Wextra -Werror
@@ -129,7 +129,7 @@ mutants:
 mutants-ci:
 	TEST_TIMEOUT=$(MUTANT_TIMEOUT) python3 dv/mutants/mutate.py --build $(BUILD)/mutants run --ci
 
-ci: tools lint elab mutants-ci
+ci: tools lint elab mutants-ci replay
 	TEST_OUT=$(BUILD)/test dv/run_tests.sh
 
 clean:
