@@ -101,7 +101,7 @@ Plan review
      - The cleared bit is computed in the bitmap stage, grants follow within
        two cycles, a slot retiring in a cycle counts as free, and the head
        retires in the cycle after its last report is registered.
-     - ``dir_grant_latency``; the stall figure is not measured yet
+     - ``dir_grant_latency``, ``commit_stall``, ``full_table``
    * - R12
      - Derived and port registers updated every cycle left about 10.6% of the
        flops enabled at idle.

@@ -78,6 +78,28 @@ each step are listed in `tools/README.rst`.
   cycle with the complete, trapped and trimmed outcomes. A slot retiring in a
   cycle counts as free for dispatch in that cycle.
 - Sticky protocol error status.
+- A cross-check replay: bare-metal RVV programs run under QEMU, and their logs
+  are replayed into the block, which must match the logged vstart, vl, fflags
+  and vxsat. QEMU stands in for Spike in the cross-check, because no Spike
+  package is available to the project. `make replay` runs the programs on
+  `qemu-system-riscv64 -machine virt -cpu rv64,v=true,vlen=256` with PMP, and
+  replays its UART and exception logs in place of Spike's commit log.
+
+## Corner cases
+
+Each of these has a directed test of its own, listed with the rest in
+`doc/test_plan.rst`:
+
+| Case | Test |
+| --- | --- |
+| An indexed load whose lower fault arrives after a higher one | `dir_lower_fault_later` |
+| A fault-only-first fault at element 0 versus a later element | `dir_fof_zero_vs_later` |
+| A scalar flush in the same cycle as a trap, older and younger | `dir_flush_with_trap_older`, `dir_flush_with_trap_younger` |
+| Kill and dispatch in the same cycle, for each kill source | `dir_kill_dispatch_trap`, `dir_kill_dispatch_trim`, `dir_kill_dispatch_flush` |
+| Resuming with vstart at or above vl | `dir_resume_vstart`, `dir_resume_vstart_ge_vl` |
+| A trap at the head of a full table | `dir_reserved_slot`, `trap_full_table` |
+| Retirement for every outcome, vl = 0, and slot reuse on retirement | `dir_retire_corners` |
+| The settled query against older and younger flag producers | `dir_settled_age` |
 
 ## Not yet active
 
@@ -92,7 +114,9 @@ These ports are in place with their final types but their logic is not built.
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests | all pass | 61 of 61 | `make test` |
+| Tests | all pass | 74 of 74 | `make test` |
+| Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
+| Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.19% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +11.4 ps | `make synth` |
@@ -110,7 +134,17 @@ layout, with ideal clocks. Place and route has not been run.
   `make synth`. The requirement allows at most 5% of the flops enabled after 32
   idle cycles. The idle test that measures it comes with the power unit, and
   some of these flops will have to move behind enables.
-- The commit-stall figure, the settled query's tests, formal proofs, the
-  coverage goal and the cross-check replay are not built yet.
+- Formal proofs and the coverage goal are not built yet.
+- QEMU raised no access fault for two PMP guards that covered a single
+  element inside an access (`vle32.v` at element 5, `vle16ff.v` at element 12),
+  and loaded straight through. It appears to check only the ends of an access.
+  The replay therefore places every guard so that it reaches past the end of
+  the access, and these two cases are not replayed as faults.
+- The replay checks that the block merges flags and stops at faults as the
+  logs say. The FU models report the logged flags, so the arithmetic that sets
+  them is not checked.
+- Mutant m38 survives. It differs from the design only for a segment access
+  past group 7, which the segment range error now reports, and its test is not
+  written yet.
 - The setup slack before placement is 11.4 ps, which leaves little margin for
   the layout.
