@@ -2406,3 +2406,305 @@ class avc_dir_protocol_errors_test extends avc_dir_trap_base;
     print_figures(env);
   endfunction
 endclass
+
+// One segment access shape for the segment range test
+class avc_dir_segment_shape;
+  op_class_e cls;
+  mem_mode_e mode;
+  eew_e eew;
+  int nf;
+  int vl;
+  int vstart;
+
+  function new(op_class_e cls, mem_mode_e mode, eew_e eew, int nf, int vl, int vstart = 0);
+    this.cls = cls;
+    this.mode = cls == FU_STORE && mode == MEM_FOF ? MEM_UNIT : mode;
+    this.eew = eew;
+    this.nf = nf;
+    this.vl = vl;
+    this.vstart = vstart;
+  endfunction
+
+  static function avc_dir_segment_shape make(op_class_e cls, mem_mode_e mode, eew_e eew, int nf, int vl,
+                                             int vstart = 0);
+    avc_dir_segment_shape shape = new(cls, mode, eew, nf, vl, vstart);
+    return shape;
+  endfunction
+
+  function avc_instr build();
+    avc_instr instr = avc_instr::mem(cls, mode, eew, vl, vstart, nf);
+    if (mode == MEM_INDEXED) instr.idx_eew = EEW_64;
+    return instr;
+  endfunction
+endclass
+
+// Segment accesses past group 7: sticky bit, truncated groups, neighbours unaffected
+class avc_dir_segment_range_test extends avc_dir_trap_base;
+  `avc_register_test(avc_dir_segment_range_test, "dir_segment_range")
+
+  avc_dir_segment_shape legal[$];
+  avc_dir_segment_shape illegal[$];
+  avc_instr flushed[$];
+
+  // Bit 8 since the last reset
+  int illegal_cycle = -1;
+  int rise_cycle = -1;
+  bit late_reported;
+  bit drop_reported;
+  bit other_reported;
+  int illegal_dispatches;
+  int legal_dispatches;
+  int latency_max = -1;
+  int latency_count;
+
+  // Chaining outputs of the last cycle
+  logic [NUM_ENTRIES-1:0] live_seen;
+  logic [NUM_ENTRIES-1:0][MAX_GROUPS-1:0] groups_seen;
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.model.expect_err_bits[ERR_SEGMENT_RANGE] = 1'b1;
+  endfunction
+
+  // Last tracked group number g*nf + field, or -1 for an access that is not a segment or has no groups
+  function int last_group(dispatch_t d);
+    int elems;
+    if (!is_memory_class(d.op_class) || d.nf_m1 == '0 || d.group_mode != GRP_RANGE) return -1;
+    if (int'(d.vstart) >= int'(d.evl)) return -1;
+    elems = elems_per_group(d.eew);
+    return (int'(d.evl) - 1) / elems * (int'(d.nf_m1) + 1) + int'(d.nf_m1);
+  endfunction
+
+  function void add_shapes();
+    for (int c = 0; c < 2; c++) begin
+      op_class_e cls = c == 0 ? FU_LOAD : FU_STORE;
+
+      // Largest legal shapes, each ending at group 7 or just below
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 2, 32));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 4, 16));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 8, 8));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_STRIDED, EEW_16, 2, 64));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_INDEXED, EEW_64, 4, 8));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_FOF, EEW_8, 8, 32));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 3, 16));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 2, 32, 25));
+      legal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 7, 3));
+
+      // Shapes whose last tracked group is past 7
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 2, 33));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_STRIDED, EEW_32, 3, 32));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_16, 8, 32));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_INDEXED, EEW_32, 3, 17));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_8, 2, 256));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_FOF, EEW_64, 4, 12, 5));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 5, 9));
+      illegal.push_back(avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_32, 2, 40, 20));
+    end
+    foreach (legal[i])
+      if (last_group(legal[i].build().payload()) > MAX_GROUPS - 1)
+        $fatal(1, "legal segment shape %0d reaches past group %0d", i, MAX_GROUPS - 1);
+    foreach (illegal[i])
+      if (last_group(illegal[i].build().payload()) <= MAX_GROUPS - 1)
+        $fatal(1, "illegal segment shape %0d stays within group %0d", i, MAX_GROUPS - 1);
+  endfunction
+
+  virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    logic [ERR_W-1:0] others;
+    super.observe(env, in, out);
+
+    // Forget the sticky bit and the horizon in reset
+    if (in.rst_n !== 1'b1) begin
+      illegal_cycle = -1;
+      rise_cycle = -1;
+      late_reported = 1'b0;
+      drop_reported = 1'b0;
+      probe.horizon_valid = 1'b0;
+      return;
+    end
+    live_seen = out.chain_live;
+    groups_seen = out.chain_groups;
+
+    // Predict the bit at the dispatch of an illegal segment access
+    if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1) begin
+      int last = last_group(in.disp);
+      if (last > MAX_GROUPS - 1) begin
+        illegal_dispatches++;
+        env.model.illegal(ERR_SEGMENT_RANGE, env.cycle,
+                          $sformatf("segment access with last group %0d, tag %0d", last, out.disp_tag));
+        if (illegal_cycle < 0) illegal_cycle = env.cycle;
+      end else if (last >= 0) begin
+        legal_dispatches++;
+      end
+    end
+
+    // Check that no other bit rises, and bit 8 only within 3 cycles of an illegal dispatch
+    others = out.err_status;
+    others[ERR_SEGMENT_RANGE] = 1'b0;
+    if (others !== '0 && !other_reported) begin
+      other_reported = 1'b1;
+      expect_true(env, 1'b0, $sformatf("o_err_status %b has a bit other than %0d", out.err_status,
+                                       ERR_SEGMENT_RANGE));
+    end
+    if (out.err_status[ERR_SEGMENT_RANGE] === 1'b1 && rise_cycle < 0) begin
+      rise_cycle = env.cycle;
+      if (illegal_cycle < 0) begin
+        expect_true(env, 1'b0, "ERR_SEGMENT_RANGE set with no illegal segment access since reset");
+      end else begin
+        latency_max = max2(latency_max, rise_cycle - illegal_cycle);
+        latency_count++;
+        expect_true(env, rise_cycle - illegal_cycle <= 3,
+                    $sformatf("ERR_SEGMENT_RANGE set %0d cycles after the dispatch in cycle %0d",
+                              rise_cycle - illegal_cycle, illegal_cycle));
+      end
+    end
+    if (illegal_cycle >= 0 && rise_cycle < 0 && env.cycle > illegal_cycle + 3 && !late_reported) begin
+      late_reported = 1'b1;
+      expect_true(env, 1'b0, $sformatf("ERR_SEGMENT_RANGE still low in cycle %0d after the dispatch in cycle %0d",
+                                       env.cycle, illegal_cycle));
+    end
+    if (rise_cycle >= 0 && out.err_status[ERR_SEGMENT_RANGE] !== 1'b1 && !drop_reported) begin
+      drop_reported = 1'b1;
+      expect_true(env, 1'b0, $sformatf("ERR_SEGMENT_RANGE fell in cycle %0d without a reset", env.cycle));
+    end
+  endfunction
+
+  task reset_between(avc_env env);
+    env.wait_idle();
+    env.assert_reset(2);
+    env.wait_cycles(1);
+    while (env.reset_left > 0) env.wait_cycles(1);
+  endtask
+
+  // Legal accesses only: the bit must stay low
+  task legal_block(avc_env env, int first, int count);
+    avc_instr sent[$];
+    for (int i = 0; i < count; i++) begin
+      avc_instr instr = legal[(first + i) % legal.size()].build();
+      sent.push_back(instr);
+      void'(send(env, instr));
+      if (i % 2 == 1) begin
+        avc_instr arith = avc_instr::arith(FU_ALU, EEW_32, 16);
+        sent.push_back(arith);
+        void'(send(env, arith));
+      end
+    end
+    env.wait_idle();
+    expect_true(env, illegal_cycle < 0 && rise_cycle < 0,
+                $sformatf("ERR_SEGMENT_RANGE %0b after %0d legal segment accesses", rise_cycle >= 0, count));
+    foreach (sent[i]) expect_survived(env, sent[i], "legal access");
+  endtask
+
+  // Illegal access between legal ones, with a consumer chained to it
+  task illegal_case(avc_env env, avc_dir_segment_shape shape, int index);
+    avc_instr ahead = legal[index % legal.size()].build();
+    avc_instr older = avc_instr::arith(FU_MAC, EEW_32, 8);
+    avc_instr access = shape.build();
+    avc_instr consumer = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr trailing = legal[(index + 3) % legal.size()].build();
+    avc_instr younger = avc_instr::arith(FU_PERM, EEW_16, 16);
+    avc_instr all[$];
+    $display("cycle %0d: illegal segment %s", env.cycle, access.describe());
+    access.hold_requests = 1'b1;
+    void'(send(env, ahead));
+    void'(send(env, older));
+    void'(send(env, access));
+    env.wait_dispatched(access);
+
+    // Consumer sees only the tracked groups while the access holds its requests
+    consumer.chain_to(access);
+    void'(send(env, consumer));
+    void'(send(env, trailing));
+    void'(send(env, younger));
+    env.wait_dispatched(consumer);
+    env.wait_cycles(1);
+    expect_true(env, live_seen[consumer.tag] === 1'b1 && groups_seen[consumer.tag] === ~access.group_mask,
+                $sformatf("consumer of %s: o_chain_live %b o_chain_groups %b, expected 1 and %b", access.describe(),
+                          live_seen[consumer.tag], groups_seen[consumer.tag], ~access.group_mask));
+    env.wait_cycles(3);
+    access.hold_requests = 1'b0;
+    env.wait_idle();
+
+    all = '{ahead, older, access, consumer, trailing, younger};
+    foreach (all[i]) expect_survived(env, all[i], "segment range case");
+    expect_true(env, rise_cycle >= 0, {"ERR_SEGMENT_RANGE never set for ", access.describe()});
+    figures.push_back($sformatf("%s: bit %0d set %0d cycles after dispatch, retired %s", access.describe(),
+                                ERR_SEGMENT_RANGE, rise_cycle >= 0 ? rise_cycle - illegal_cycle : -1,
+                                access.retired ? access.ret.outcome.name() : "never"));
+  endtask
+
+  // Illegal access removed by a flush while unresolved
+  task flushed_case(avc_env env, avc_dir_segment_shape shape);
+    avc_instr point = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr access = shape.build();
+    avc_instr behind = avc_instr::arith(FU_MAC, EEW_32, 16);
+    avc_instr fresh = avc_instr::arith(FU_ALU, EEW_16, 32);
+    avc_instr later = legal[1].build();
+    int decision;
+    $display("cycle %0d: illegal segment flushed while unresolved: %s", env.cycle, access.describe());
+    void'(send(env, point));
+    void'(send(env, access));
+    void'(send(env, behind));
+    env.scalar.branch(point.stag);
+    env.wait_dispatched(behind);
+    env.wait_cycles(4);
+    env.scalar.flush(point.stag);
+    env.wait_cycles(2);
+    decision = env.scalar.flush_sent_cycle;
+    flushed.push_back(access);
+    flushed.push_back(behind);
+    void'(send(env, fresh));
+    void'(send(env, later));
+    env.wait_idle();
+
+    expect_squashed(env, access, decision, "flushed segment range case");
+    expect_squashed(env, behind, decision, "flushed segment range case");
+    expect_survived(env, point, "flushed segment range case");
+    expect_survived(env, fresh, "flushed segment range case");
+    expect_survived(env, later, "flushed segment range case");
+    expect_true(env, rise_cycle >= 0, {"ERR_SEGMENT_RANGE never set for ", access.describe()});
+  endtask
+
+  virtual task run(avc_env env);
+    add_shapes();
+
+    // Silence the intake assertion that this input fires on purpose
+    $display("cycle %0d: protocol assertions off: u_intake a_segment_range, a_groups_fit",
+             env.cycle);
+    $assertoff(0, tb.dut.u_intake.a_segment_range);
+    $assertoff(0, tb.dut.u_intake.a_groups_fit);
+
+    $display("cycle %0d: %0d legal segment shapes", env.cycle, legal.size());
+    legal_block(env, 0, legal.size());
+
+    illegal.shuffle();
+    foreach (illegal[i]) begin
+      reset_between(env);
+      legal_block(env, 2 * i, 2);
+      illegal_case(env, illegal[i], i);
+    end
+
+    for (int c = 0; c < 2; c++) begin
+      op_class_e cls = c == 0 ? FU_LOAD : FU_STORE;
+      avc_dir_segment_shape shape = avc_dir_segment_shape::make(cls, MEM_UNIT, EEW_8, 8, 64);
+      reset_between(env);
+      flushed_case(env, shape);
+    end
+    env.wait_idle();
+  endtask
+
+  virtual function void final_check(avc_env env);
+    foreach (probe.records[i]) begin
+      bit removed = 1'b0;
+      foreach (flushed[j]) if (flushed[j] == probe.records[i].instr) removed = 1'b1;
+      if (removed) continue;
+      check_retired(env, probe.records[i]);
+      check_grant_latency(env, probe.records[i]);
+    end
+    expect_true(env, illegal_dispatches == illegal.size() + 2,
+                $sformatf("%0d illegal segment dispatches, expected %0d", illegal_dispatches, illegal.size() + 2));
+    figures.push_back($sformatf("%0d illegal and %0d legal segment dispatches, bit %0d rose %0d times, at most %0d cycles after dispatch",
+                                illegal_dispatches, legal_dispatches, ERR_SEGMENT_RANGE, latency_count,
+                                latency_max));
+    print_figures(env);
+  endfunction
+endclass

@@ -143,8 +143,5 @@ layout, with ideal clocks. Place and route has not been run.
 - The replay checks that the block merges flags and stops at faults as the
   logs say. The FU models report the logged flags, so the arithmetic that sets
   them is not checked.
-- Mutant m38 survives. It differs from the design only for a segment access
-  past group 7, which the segment range error now reports, and its test is not
-  written yet.
 - The setup slack before placement is 11.4 ps, which leaves little margin for
   the layout.
