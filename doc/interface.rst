@@ -429,8 +429,11 @@ Resolution
 ``i_resolve_stag`` with ``i_resolve_valid`` moves the resolution horizon. Every
 entry whose scalar tag is at or older than the horizon is resolved, and an
 entry dispatched later with a tag at or older than the last horizon is resolved
-from its dispatch cycle. The horizon only moves forward. Only resolved entries
-change architectural state. A resolved entry is never flushed.
+from its dispatch cycle. The scalar core only moves the horizon forward. The
+block pulls its stored horizon back to the scalar tag of a trapping or trimmed
+entry M when it decides M's event, because the scalar core gives the tags
+after M to new instructions. Only resolved entries change architectural state.
+A resolved entry is never flushed.
 
 Timing: an entry is resolved, for the write grant and retirement, from the
 cycle after the horizon that covers it is presented (or from the cycle after
@@ -540,8 +543,9 @@ Store release
 The block releases a store's elements to memory in age order, one release
 update a cycle, as an element limit that only grows. ``o_rel`` names the store
 and the limit: elements below it may be written to memory. A store is released
-only when it is resolved and every older memory entry is cleared. The limit is
-the store's frontier F. The first release update of a store has a limit above
+only when it is resolved, every older memory entry is cleared and every older
+store has been released up to its stop point, so all of an older store reaches
+memory before any of a younger one. The limit is the store's frontier F. The first release update of a store has a limit above
 its vstart. A store with no elements needs no release.
 
 Retirement
@@ -679,6 +683,13 @@ Requests that meet
      - Both apply. The fault is settled by the later cycle's state.
    * - Write grant and frontier update in one cycle
      - The grant uses the frontier from before the update.
+   * - Translation report and retirement of its entry in one cycle (a report
+       above f in the cycle of M's event)
+     - The report is lost with the entry and raises no error.
+   * - Trap or trim decision for M and a resolution horizon past M
+     - The block caps its stored horizon at M's scalar tag, because the scalar
+       core gives the tags after M to new instructions, which must not read as
+       resolved.
 
 Faults, traps and trims
 -----------------------
@@ -731,7 +742,9 @@ rule, because every element below f has cleared once the fault is settled, so
 the group that holds f is granted too. For a segment access the element is the segment index, and the rule
 applies to element group g of every field. This limit applies to the store FU
 too. A request for a group at or above the stop is never granted, and the FU
-must withdraw it once it sees the event. A store's release limit stops at f.
+must withdraw it from the cycle after the event. A group's first element is
+g*E even when vstart lies inside the group, so a fault at vstart inside a
+group still grants that group, with a limit that lets nothing be written. A store's release limit stops at f.
 The LSU sends no translation report for M after the cycle in which M's event
 is on the port, because M can retire in the next cycle and its tag can then be
 given to a new instruction.
@@ -747,8 +760,9 @@ the OR over its completed groups whose first element is below f.
 Reserved slot
 ~~~~~~~~~~~~~
 
-When M is at the head, resolved and decided, and still owes groups or store
-elements, it moves out of the table into the reserved slot: the head pointer
+A decided M at the head that owes nothing retires from the head. When M is at
+the head, resolved and decided, and still owes groups or store elements, it
+moves out of the table into the reserved slot: the head pointer
 moves past it, and its tag stays allocated until it retires, so the table holds
 at most ``NUM_ENTRIES - 1`` other entries meanwhile. M keeps its tag, and the
 FUs and the LSU go on reporting under it. While the reserved slot is held, no
