@@ -430,9 +430,11 @@ Resolution
 entry whose scalar tag is at or older than the horizon is resolved, and an
 entry dispatched later with a tag at or older than the last horizon is resolved
 from its dispatch cycle. The scalar core only moves the horizon forward. The
-block pulls its stored horizon back to the scalar tag of a trapping or trimmed
-entry M when it decides M's event, because the scalar core gives the tags
-after M to new instructions. Only resolved entries change architectural state.
+block forgets its stored horizon in the cycle in which it decides a trap or
+trim event for an entry M, because the scalar core gives the tags after M to
+new instructions. A horizon presented in that cycle still resolves the entries
+in the table but is not kept, so an instruction dispatched later is resolved
+only by a later horizon. Only resolved entries change architectural state.
 A resolved entry is never flushed.
 
 Timing: an entry is resolved, for the write grant and retirement, from the
@@ -687,9 +689,8 @@ Requests that meet
        above f in the cycle of M's event)
      - The report is lost with the entry and raises no error.
    * - Trap or trim decision for M and a resolution horizon past M
-     - The block caps its stored horizon at M's scalar tag, because the scalar
-       core gives the tags after M to new instructions, which must not read as
-       resolved.
+     - The block forgets its stored horizon, because the scalar core gives the
+       tags after M to new instructions, which must not read as resolved.
 
 Faults, traps and trims
 -----------------------

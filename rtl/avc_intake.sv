@@ -183,7 +183,7 @@ module avc_intake
   logic segment_range_r;
 
   assign segment_range = o_alloc && is_segment && has_groups
-      && (VL_W'(last_flat) > VL_W'(MAX_GROUPS - 1));
+      && ((last_group > VL_W'(MAX_GROUPS - 1)) || (VL_W'(last_flat) > VL_W'(MAX_GROUPS - 1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -25,6 +25,7 @@ module avc_op_table
     input logic     [NUM_ENTRIES-1:0] i_kill_mask,
     input logic                       i_kill_dispatch,
 
+    input logic                   i_decide_valid,
     input logic [NUM_ENTRIES-1:0] i_decided,
     input logic [NUM_ENTRIES-1:0] i_finished,
     input logic [NUM_ENTRIES-1:0] i_release_done,
@@ -182,6 +183,16 @@ module avc_op_table
     resolved_nxt = resolved_nxt & valid_nxt;
   end
 
+  // Forget the horizon at a trap or trim decision
+  // The scalar core gives the tags after the decided entry to new
+  // instructions, which a stored horizon past it would resolve at dispatch.
+  // A horizon presented in the same cycle still resolves the entries in the
+  // table, but is not kept, because the tags it covers past the decided entry
+  // are about to be reused.
+  logic horizon_valid_nxt;
+
+  assign horizon_valid_nxt = !i_decide_valid && (horizon_valid_r || i_resolve_valid);
+
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,7 +210,7 @@ module avc_op_table
       tail_r <= tail_nxt;
       full_r <= full_nxt;
       reserved_valid_r <= reserved_valid_nxt;
-      horizon_valid_r <= horizon_valid_r || i_resolve_valid;
+      horizon_valid_r <= horizon_valid_nxt;
     end
   end
 

@@ -245,6 +245,7 @@ module avc_vcu
       .i_retire_tag    (retire_tag),
       .i_kill_mask     (kill_mask),
       .i_kill_dispatch (kill_dispatch),
+      .i_decide_valid  (decide_valid),
       .i_decided       (decided),
       .i_finished      (finished),
       .i_release_done  (release_done),
