@@ -2708,3 +2708,689 @@ class avc_dir_segment_range_test extends avc_dir_trap_base;
     print_figures(env);
   endfunction
 endclass
+
+// Base of the cases drawn from the commit protocol model counterexamples
+class avc_dir_model_base extends avc_dir_trap_base;
+  int request_cycles[$];
+  int request_fus[$];
+  write_req_t requests_seen[$];
+  logic [ERR_W-1:0] err_seen = '0;
+
+  virtual function void configure(avc_env env);
+    trap_knobs(env);
+    env.knobs.stag_gap_max = 1;
+    env.knobs.stall_cycles = 1000;
+  endfunction
+
+  virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    super.observe(env, in, out);
+    if (in.rst_n !== 1'b1) return;
+    err_seen |= out.err_status;
+    for (int fu = 0; fu < NUM_FUS; fu++)
+      if (in.wr_req_valid[fu] === 1'b1) begin
+        request_cycles.push_back(env.cycle);
+        request_fus.push_back(fu);
+        requests_seen.push_back(in.wr_req[fu]);
+      end
+  endfunction
+
+  // The instruction held its tag in this cycle
+  function bit owned_at(avc_instr instr, int cycle);
+    if (!instr.dispatched || cycle <= instr.disp_cycle) return 1'b0;
+    if (instr.retired && cycle >= instr.ret_cycle) return 1'b0;
+    if (instr.squashed && cycle > instr.kill_cycle) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Grants of tracked group k, as cycles and element limits
+  function void grants_of(avc_instr instr, int k, ref int cycles[$], ref int limits[$]);
+    foreach (grant_cycles[i])
+      if (grant_tags[i] == instr.tag && owned_at(instr, grant_cycles[i]) &&
+          grant_groups[i] * instr.nf + grant_fields[i] == k) begin
+        cycles.push_back(grant_cycles[i]);
+        limits.push_back(grant_limits[i]);
+      end
+  endfunction
+
+  function int grant_total(avc_instr instr);
+    int count;
+    foreach (grant_cycles[i]) if (grant_tags[i] == instr.tag && owned_at(instr, grant_cycles[i])) count++;
+    return count;
+  endfunction
+
+  // A request with the instruction's tag from its own FU in this cycle; any group when group < 0
+  function bit requested(avc_instr instr, int cycle, int group = -1);
+    foreach (request_cycles[i])
+      if (request_cycles[i] == cycle && request_fus[i] == int'(instr.op_class) && requests_seen[i].tag == instr.tag &&
+          (group < 0 || int'(requests_seen[i].group) == group))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // First release update of the store with a limit at or above limit, or NEVER
+  function int release_cycle(avc_instr instr, int limit);
+    foreach (rel_cycles[i])
+      if (rels_seen[i].tag == instr.tag && owned_at(instr, rel_cycles[i]) && int'(rels_seen[i].limit) >= limit)
+        return rel_cycles[i];
+    return NEVER;
+  endfunction
+
+  // Cycles of the first and the last translation report for the instruction
+  function int first_report(avc_instr instr);
+    foreach (xlate_cycles[i])
+      if (xlates_seen[i].tag == instr.tag && owned_at(instr, xlate_cycles[i])) return xlate_cycles[i];
+    return NEVER;
+  endfunction
+
+  function int last_report(avc_instr instr);
+    int last = -NEVER;
+    foreach (xlate_cycles[i])
+      if (xlates_seen[i].tag == instr.tag && owned_at(instr, xlate_cycles[i])) last = xlate_cycles[i];
+    return last;
+  endfunction
+
+  // Reports with the tag in cycles first to last, whoever holds it
+  function int reports_between(vcu_tag_t tag, int first, int last);
+    int count;
+    foreach (xlate_cycles[i]) if (xlates_seen[i].tag == tag && xlate_cycles[i] >= first && xlate_cycles[i] <= last) count++;
+    return count;
+  endfunction
+
+  task wait_resolved(avc_env env, avc_instr instr);
+    avc_trap_entry e;
+    env.wait_dispatched(instr);
+    for (int i = 0; i < 200; i++) begin
+      e = env.model.entry_of(int'(instr.tag));
+      if (e == null || e.instr != instr || e.resolved_cycle < env.cycle) return;
+      env.wait_cycles(1);
+    end
+    expect_true(env, 1'b0, {"never resolved: ", instr.describe()});
+  endtask
+
+  task wait_event(avc_env env, avc_instr instr, string what);
+    for (int i = 0; i < 200 && instr.event_cycle < 0 && !instr.squashed; i++) env.wait_cycles(1);
+    expect_true(env, instr.event_cycle >= 0, {what, ": no event for ", instr.describe()});
+  endtask
+
+  function void expect_no_errors(avc_env env, string what);
+    expect_true(env, err_seen == '0, $sformatf("%s: o_err_status reached %b", what, err_seen));
+  endfunction
+endclass
+
+// Load groups at the stop point: the group that holds f, and a fault at vstart inside a group
+class avc_dir_model_stop_grant_test extends avc_dir_model_base;
+  `avc_register_test(avc_dir_model_stop_grant_test, "dir_model_stop_grant")
+
+  int partial_grants;
+  int vstart_grants;
+
+  // The FU asks for the group that holds f first when partial_first is set, else in group order
+  task stop_case(avc_env env, mem_mode_e mode, eew_e eew, int vl, int vstart, int fault, bit paired,
+                 bit partial_first);
+    avc_instr load = avc_instr::mem(FU_LOAD, mode, eew, vl, vstart);
+    avc_instr user = avc_instr::arith(FU_ALU, EEW_32, 8);
+    logic [TVAL_W-1:0] tval = 64'h0000_0300_0000_0000 | TVAL_W'(fault);
+    bit trim = mode == MEM_FOF && fault > 0;
+    int elems = elems_per_group(eew);
+    int partial = -1;
+    int decision;
+    string what;
+    what = $sformatf("%s load eew %0d vl %0d vstart %0d, fault at %0d%s", mode.name(), 8 << int'(eew), vl, vstart,
+                     fault, paired ? " beside the last clear" : "");
+    $display("cycle %0d: %s", env.cycle, what);
+
+    // Request order
+    for (int k = 0; k < MAX_GROUPS; k++)
+      if (load.group_mask[k] && k * elems < fault && min2((k + 1) * elems, load.evl) > fault) partial = k;
+    if (partial >= 0 && partial_first) load.req_order.push_back(partial);
+    for (int k = 0; k < MAX_GROUPS; k++)
+      if (load.group_mask[k] && !(partial_first && k == partial)) load.req_order.push_back(k);
+
+    load.xlate_manual = 1'b1;
+    void'(send(env, load));
+    void'(send(env, user));
+    wait_resolved(env, load);
+    env.wait_dispatched(user);
+    env.wait_cycles(4);
+
+    // Elements below the fault, then the fault
+    if (fault > vstart) begin
+      env.lsu.inject(load, avc_instr::xlate_range(vstart, fault - 1));
+      if (!paired) env.wait_cycles(6);
+    end
+    env.lsu.inject(load, avc_instr::xlate_fault(fault, CAUSE_LOAD_PAGE, tval));
+    wait_event(env, load, what);
+    env.wait_idle();
+    decision = load.event_cycle - 1;
+
+    if (trim) begin
+      expect_event(env, load, ANS_TRIM, 0, fault, '0, '0, what);
+      expect_record(env, load, RET_TRIMMED, 0, fault, what);
+    end else begin
+      expect_event(env, load, ANS_TRAP, fault, vl, CAUSE_LOAD_PAGE, tval, what);
+      expect_record(env, load, RET_TRAPPED, fault, vl, what);
+    end
+    expect_squashed(env, user, decision, what);
+
+    // Each group below the stop granted once; the one that holds f after the event with limit f
+    for (int k = 0; k < MAX_GROUPS; k++) begin
+      int cycles[$];
+      int limits[$];
+      if (!load.group_mask[k]) continue;
+      grants_of(load, k, cycles, limits);
+      if (k * elems >= fault) begin
+        expect_true(env, cycles.size() == 0,
+                    $sformatf("%s: group %0d at or above the stop granted %0d times", what, k, cycles.size()));
+        continue;
+      end
+      expect_true(env, cycles.size() == 1,
+                  $sformatf("%s: group %0d below the stop granted %0d times", what, k, cycles.size()));
+      if (cycles.size() == 0) continue;
+      if (k == partial) begin
+        partial_grants++;
+        if (fault == vstart) vstart_grants++;
+        expect_true(env, requested(load, decision, k),
+                    $sformatf("%s: scenario missed, no request for group %0d in the decision cycle %0d", what, k,
+                              decision));
+        expect_true(env, cycles[0] >= load.event_cycle && limits[0] == fault,
+                    $sformatf("%s: group %0d that holds f granted in %0d with limit %0d, event in %0d", what, k,
+                              cycles[0], limits[0], load.event_cycle));
+        figures.push_back($sformatf("%s: group %0d granted %0d cycles after the event with limit %0d", what, k,
+                                    cycles[0] - load.event_cycle, limits[0]));
+      end else begin
+        int limit = cycles[0] >= load.event_cycle ? fault : load.evl;
+        expect_true(env, limits[0] == limit,
+                    $sformatf("%s: group %0d granted in %0d with limit %0d, expected %0d (event in %0d)", what, k,
+                              cycles[0], limits[0], limit, load.event_cycle));
+      end
+    end
+  endtask
+
+  // Random shape with the fault anywhere in [vstart, evl)
+  task random_case(avc_env env);
+    mem_mode_e modes[4] = '{MEM_UNIT, MEM_STRIDED, MEM_INDEXED, MEM_FOF};
+    eew_e eew = eew_e'(urange(0, 3));
+    int elems = elems_per_group(eew);
+    int vl = urange(2, min2(MAX_ELEMS, 3 * elems));
+    int vstart = chance(50) ? 0 : urange(1, vl - 1);
+    int fault = urange(vstart, vl - 1);
+    stop_case(env, modes[urange(0, 3)], eew, vl, vstart, fault, chance(50), 1'b1);
+  endtask
+
+  virtual task run(avc_env env);
+    stop_case(env, MEM_UNIT, EEW_32, 3, 0, 1, 1'b0, 1'b0);
+    stop_case(env, MEM_UNIT, EEW_32, 3, 0, 1, 1'b1, 1'b0);
+    stop_case(env, MEM_STRIDED, EEW_64, 7, 0, 5, 1'b0, 1'b0);
+    stop_case(env, MEM_FOF, EEW_8, 5, 0, 3, 1'b0, 1'b0);
+    stop_case(env, MEM_FOF, EEW_32, 3, 1, 1, 1'b0, 1'b0);
+    stop_case(env, MEM_UNIT, EEW_32, 12, 3, 3, 1'b0, 1'b0);
+    stop_case(env, MEM_INDEXED, EEW_16, 40, 20, 20, 1'b0, 1'b0);
+    for (int i = 0; i < 4; i++) random_case(env);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, partial_grants >= 7 && vstart_grants >= 3,
+                $sformatf("%0d groups that hold f granted, %0d of them with the fault at vstart", partial_grants,
+                          vstart_grants));
+    print_figures(env);
+  endfunction
+endclass
+
+// Tags after a trapped or trimmed M reused while the old horizon covered them
+class avc_dir_model_horizon_pullback_test extends avc_dir_model_base;
+  `avc_register_test(avc_dir_model_horizon_pullback_test, "dir_model_horizon_pullback")
+
+  int latency[2] = '{-1, -1};
+  int resolve_at = -1;
+  scalar_tag_t resolve_tag;
+
+  virtual function void configure(avc_env env);
+    super.configure(env);
+    env.scalar.resolve_auto = 1'b0;
+  endfunction
+
+  // Horizon in a chosen cycle, beside whatever the scalar core sends
+  virtual function void drive(avc_env env, ref avc_in_t in);
+    if (env.cycle != resolve_at) return;
+    in.resolve_valid = 1'b1;
+    in.resolve_stag = resolve_tag;
+  endfunction
+
+  // M, then two instructions that the event kills; the horizon covers them before the fault, or
+  // moves past M in the decision cycle
+  task scenario(avc_env env, bit trim, bit in_decision);
+    avc_instr load = avc_instr::mem(FU_LOAD, trim ? MEM_FOF : MEM_UNIT, EEW_32, 16);
+    avc_instr first = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr second = avc_instr::arith(FU_MAC, EEW_16, 16);
+    avc_instr kept = avc_instr::arith(FU_ALU, eew_e'(urange(0, 3)), 8);
+    avc_instr flushed = avc_instr::arith(FU_MAC, EEW_32, urange(1, 16));
+    logic [TVAL_W-1:0] tval = 64'h0000_0600_0000_0000;
+    int fault = trim ? urange(1, 7) : 0;
+    int pullbacks;
+    int fault_cycle;
+    int flush_cycle;
+    int resolve_cycle;
+    int cycles[$];
+    int limits[$];
+    int waited;
+    string what;
+    what = $sformatf("%s with the horizon past M %s", trim ? "trim" : "trap",
+                     in_decision ? "from the decision cycle" : "before the fault");
+    $display("cycle %0d: %s", env.cycle, what);
+    load.xlate_manual = 1'b1;
+    void'(send(env, load));
+    void'(send(env, first));
+    void'(send(env, second));
+    env.wait_dispatched(second);
+    env.scalar.resolve_to(in_decision ? load.stag : second.stag);
+    env.wait_cycles(3);
+    pullbacks = env.model.horizon_pullbacks;
+
+    // Fault, after the elements below it for a trim
+    if (trim) begin
+      env.lsu.inject(load, avc_instr::xlate_range(0, fault - 1));
+      env.wait_cycles(3);
+    end
+    fault_cycle = env.cycle;
+    env.lsu.inject(load, avc_instr::xlate_fault(fault, CAUSE_LOAD_PAGE, tval));
+    if (in_decision) begin
+      resolve_tag = second.stag;
+      resolve_at = fault_cycle + latency[trim] - 1;
+    end
+    wait_event(env, load, what);
+    if (load.event_cycle < 0) return;
+    if (!in_decision) latency[trim] = load.event_cycle - fault_cycle;
+
+    // New instructions take the tags after M; their FUs ask from dispatch on
+    kept.stag = first.stag;
+    kept.stag_fixed = 1'b1;
+    flushed.stag = second.stag;
+    flushed.stag_fixed = 1'b1;
+    void'(send(env, kept));
+    void'(send(env, flushed));
+    env.wait_dispatched(flushed);
+    env.wait_retired(load);
+    env.wait_cycles(12);
+
+    // Branch older than the second mispredicts
+    flush_cycle = env.cycle;
+    env.scalar.flush(kept.stag);
+    env.wait_cycles(KILL_DRAIN + 2);
+    resolve_cycle = env.cycle;
+    env.scalar.resolve_to(kept.stag);
+    env.wait_idle();
+    resolve_at = -1;
+
+    if (trim) begin
+      expect_event(env, load, ANS_TRIM, 0, fault, '0, '0, what);
+      expect_record(env, load, RET_TRIMMED, 0, fault, what);
+    end else begin
+      expect_event(env, load, ANS_TRAP, 0, 16, CAUSE_LOAD_PAGE, tval, what);
+      expect_record(env, load, RET_TRAPPED, 0, 16, what);
+    end
+    expect_squashed(env, first, load.event_cycle - 1, what);
+    expect_squashed(env, second, load.event_cycle - 1, what);
+    if (in_decision)
+      expect_true(env, load.event_cycle - fault_cycle == latency[trim],
+                  $sformatf("%s: scenario missed, event %0d cycles after the fault, calibrated %0d", what,
+                            load.event_cycle - fault_cycle, latency[trim]));
+    expect_true(env, env.model.horizon_pullbacks > pullbacks,
+                $sformatf("%s: scenario missed, the model saw no horizon past M at the decision", what));
+
+    // Both new instructions asked while unresolved; the flush is legal and removes the second
+    for (int c = flushed.disp_cycle + 1; c < flush_cycle; c++) if (requested(kept, c) && requested(flushed, c)) waited++;
+    expect_true(env, waited >= 4,
+                $sformatf("%s: scenario missed, both new instructions requested in only %0d cycles", what, waited));
+    expect_true(env, !err_seen[ERR_FLUSH_RESOLVED], $sformatf("%s: ERR_FLUSH_RESOLVED for the flush of cycle %0d",
+                                                              what, flush_cycle));
+    expect_squashed(env, flushed, flush_cycle, what);
+    expect_true(env, grant_total(flushed) == 0,
+                $sformatf("%s: flushed instruction granted %0d times", what, grant_total(flushed)));
+
+    // The kept instruction writes only after the new horizon covers it
+    grants_of(kept, 0, cycles, limits);
+    expect_true(env, cycles.size() == 1 && cycles[0] > resolve_cycle,
+                $sformatf("%s: kept instruction granted %0d times, first in %0d, horizon presented in %0d", what,
+                          cycles.size(), cycles.size() > 0 ? cycles[0] : -1, resolve_cycle));
+    expect_survived(env, kept, what);
+    expect_no_errors(env, what);
+    figures.push_back($sformatf("%s: event %0d cycles after the fault, flush in %0d, kept instruction granted in %0d",
+                                what, load.event_cycle - fault_cycle, flush_cycle,
+                                cycles.size() > 0 ? cycles[0] : -1));
+  endtask
+
+  virtual task run(avc_env env);
+    scenario(env, 1'b0, 1'b0);
+    scenario(env, 1'b1, 1'b0);
+    if (latency[0] < 0 || latency[1] < 0) begin
+      expect_true(env, 1'b0, "no event latency measured");
+      return;
+    end
+    scenario(env, 1'b0, 1'b1);
+    scenario(env, 1'b1, 1'b1);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    print_figures(env);
+  endfunction
+endclass
+
+// Report above the fault in the cycle of M's event, while M owes nothing and retires in that cycle
+class avc_dir_model_report_above_fault_test extends avc_dir_model_base;
+  `avc_register_test(avc_dir_model_report_above_fault_test, "dir_model_report_above_fault")
+
+  int hits;
+
+  // A negative latency runs the shape without the report and returns the event latency
+  task above_case(avc_env env, op_class_e cls, eew_e eew, int vl, int vstart, bit two_ports, int latency,
+                  output int measured);
+    avc_instr instr = avc_instr::mem(cls, MEM_UNIT, eew, vl, vstart);
+    logic [CAUSE_W-1:0] cause = cls == FU_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    logic [TVAL_W-1:0] tval = 64'h0000_0700_0000_0000 | TVAL_W'(vstart);
+    int fault = vstart;
+    int fault_cycle;
+    int above_cycle = -1;
+    string what;
+    what = $sformatf("%s eew %0d vl %0d vstart %0d, fault at %0d, %s", cls.name(), 8 << int'(eew), vl, vstart,
+                     fault, latency < 0 ? "no report above it" :
+                     $sformatf("report above it on %0d ports in the event cycle", two_ports ? 2 : 1));
+    $display("cycle %0d: %s", env.cycle, what);
+    measured = -1;
+
+    // No group is granted before the fault, so M owes nothing once it is decided
+    instr.xlate_manual = 1'b1;
+    instr.hold_requests = 1'b1;
+    void'(send(env, instr));
+    wait_resolved(env, instr);
+    env.wait_cycles(2);
+    fault_cycle = env.cycle;
+    env.lsu.inject(instr, avc_instr::xlate_fault(fault, cause, tval));
+    if (latency >= 0) begin
+      env.wait_cycles(latency);
+      above_cycle = env.cycle;
+      if (two_ports) begin
+        int middle = (fault + instr.evl) / 2;
+        env.lsu.inject(instr, avc_instr::xlate_range(fault + 1, middle));
+        env.lsu.inject(instr, avc_instr::xlate_range(middle + 1, instr.evl - 1));
+      end else begin
+        env.lsu.inject(instr, avc_instr::xlate_range(fault + 1, instr.evl - 1));
+      end
+    end
+    wait_event(env, instr, what);
+    instr.hold_requests = 1'b0;
+    env.wait_idle();
+    if (instr.event_cycle < 0) return;
+    measured = instr.event_cycle - fault_cycle;
+
+    expect_event(env, instr, ANS_TRAP, fault, vl, cause, tval, what);
+    expect_record(env, instr, RET_TRAPPED, fault, vl, what);
+    expect_true(env, instr.ret_cycle == instr.event_cycle + 1,
+                $sformatf("%s: scenario missed, record in %0d for the event of %0d", what, instr.ret_cycle,
+                          instr.event_cycle));
+    expect_true(env, grant_total(instr) == 0, $sformatf("%s: %0d groups granted", what, grant_total(instr)));
+    expect_true(env, release_cycle(instr, 0) == NEVER, {what, ": release update for a store with nothing to release"});
+    expect_true(env, reports_between(instr.tag, instr.event_cycle + 1, instr.event_cycle + 8) == 0,
+                $sformatf("%s: report with tag %0d after the event", what, instr.tag));
+    expect_no_errors(env, what);
+    if (latency < 0) return;
+    expect_true(env, above_cycle == instr.event_cycle,
+                $sformatf("%s: scenario missed, report above the fault in %0d, event in %0d", what, above_cycle,
+                          instr.event_cycle));
+    if (above_cycle == instr.event_cycle) hits++;
+  endtask
+
+  virtual task run(avc_env env);
+    int store_latency;
+    int load_latency;
+    int ignored;
+    above_case(env, FU_STORE, EEW_32, 16, 0, 1'b0, -1, store_latency);
+    above_case(env, FU_LOAD, EEW_16, 20, 0, 1'b0, -1, load_latency);
+    if (store_latency < 0 || load_latency < 0) begin
+      expect_true(env, 1'b0, "no event latency measured");
+      return;
+    end
+    figures.push_back($sformatf("event %0d cycles after the fault report for a store, %0d for a load", store_latency,
+                                load_latency));
+    above_case(env, FU_STORE, EEW_32, 16, 0, 1'b0, store_latency, ignored);
+    above_case(env, FU_STORE, EEW_8, 64, 0, 1'b1, store_latency, ignored);
+    above_case(env, FU_STORE, EEW_32, 24, 8, 1'b0, store_latency, ignored);
+    above_case(env, FU_LOAD, EEW_16, 20, 0, 1'b1, load_latency, ignored);
+    above_case(env, FU_LOAD, EEW_64, 12, 4, 1'b0, load_latency, ignored);
+    if (chance(50)) above_case(env, FU_STORE, eew_e'(urange(0, 3)), urange(3, 32), 0, chance(50), store_latency, ignored);
+    else above_case(env, FU_LOAD, eew_e'(urange(0, 3)), urange(3, 32), 0, chance(50), load_latency, ignored);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, hits == 6, $sformatf("report above the fault met the event in %0d of 6 cases", hits));
+    print_figures(env);
+  endfunction
+endclass
+
+// Release order of an older and a younger store whose clears meet
+class avc_dir_model_store_order_test extends avc_dir_model_base;
+  `avc_register_test(avc_dir_model_store_order_test, "dir_model_store_order")
+
+  int checked;
+
+  function avc_instr store(eew_e eew, int vl, int vstart = 0);
+    avc_instr instr = avc_instr::mem(FU_STORE, chance(50) ? MEM_UNIT : MEM_STRIDED, eew, vl, vstart);
+    instr.xlate_manual = 1'b1;
+    return instr;
+  endfunction
+
+  function void clear(avc_env env, avc_instr instr, int lo, int hi);
+    env.lsu.inject(instr, avc_instr::xlate_range(lo, hi));
+  endfunction
+
+  // Dispatch the stores, oldest first, and wait until all are resolved
+  task start(avc_env env, string what, avc_instr stores[$]);
+    $display("cycle %0d: %s", env.cycle, what);
+    foreach (stores[i]) void'(send(env, stores[i]));
+    wait_resolved(env, stores[$]);
+    env.wait_cycles(2);
+  endtask
+
+  // Every store released whole, and each younger store only after the older one reached its evl
+  task finish(avc_env env, string what, avc_instr stores[$]);
+    env.wait_idle();
+    foreach (stores[i]) begin
+      expect_survived(env, stores[i], what);
+      expect_true(env, release_cycle(stores[i], stores[i].evl) != NEVER,
+                  $sformatf("%s: store %0d never released to its evl %0d", what, i, stores[i].evl));
+      if (i == 0) continue;
+      checked++;
+      expect_true(env, first_report(stores[i]) <= last_report(stores[i - 1]),
+                  $sformatf("%s: scenario missed, store %0d first cleared in %0d, store %0d last in %0d", what, i,
+                            first_report(stores[i]), i - 1, last_report(stores[i - 1])));
+      expect_true(env, release_cycle(stores[i], stores[i].vstart + 1) > release_cycle(stores[i - 1], stores[i - 1].evl),
+                  $sformatf("%s: store %0d first released in %0d, older store %0d reached its evl in %0d", what, i,
+                            release_cycle(stores[i], stores[i].vstart + 1), i - 1,
+                            release_cycle(stores[i - 1], stores[i - 1].evl)));
+      figures.push_back($sformatf("%s: older store at its evl in %0d, younger first released in %0d", what,
+                                  release_cycle(stores[i - 1], stores[i - 1].evl),
+                                  release_cycle(stores[i], stores[i].vstart + 1)));
+    end
+  endtask
+
+  // A's element 1 with B's element 0, then A's elements 0 and 2 in the next cycle
+  task split_case(avc_env env);
+    avc_instr stores[$];
+    string what = "A's middle element with B's first, then A's ends";
+    stores = '{store(EEW_32, 3), store(EEW_32, 3)};
+    start(env, what, stores);
+    clear(env, stores[0], 1, 1);
+    clear(env, stores[1], 0, 0);
+    env.wait_cycles(1);
+    clear(env, stores[0], 0, 0);
+    clear(env, stores[0], 2, 2);
+    env.wait_cycles(8);
+    clear(env, stores[1], 1, 2);
+    finish(env, what, stores);
+  endtask
+
+  // A whole in one report, B's first element on the other port
+  task whole_case(avc_env env, eew_e eew, int vl);
+    avc_instr stores[$];
+    string what = $sformatf("A whole beside B's first element, eew %0d vl %0d", 8 << int'(eew), vl);
+    stores = '{store(eew, vl), store(eew, vl)};
+    start(env, what, stores);
+    clear(env, stores[0], 0, vl - 1);
+    clear(env, stores[1], 0, 0);
+    env.wait_cycles(8);
+    clear(env, stores[1], 1, vl - 1);
+    finish(env, what, stores);
+  endtask
+
+  // B whole first, then A in three steps
+  task steps_case(avc_env env);
+    avc_instr stores[$];
+    string what = "B whole before A, A cleared in three steps";
+    stores = '{store(EEW_32, 24), store(EEW_32, 16)};
+    start(env, what, stores);
+    clear(env, stores[1], 0, 15);
+    env.wait_cycles(2);
+    clear(env, stores[0], 8, 23);
+    env.wait_cycles(1);
+    clear(env, stores[0], 0, 3);
+    env.wait_cycles(1);
+    clear(env, stores[0], 4, 7);
+    finish(env, what, stores);
+  endtask
+
+  // A starting at vstart 5 and B cleared whole in the same cycle
+  task vstart_case(avc_env env);
+    avc_instr stores[$];
+    string what = "A from vstart 5 and B whole in one cycle";
+    stores = '{store(EEW_16, 12, 5), store(EEW_64, 4)};
+    start(env, what, stores);
+    clear(env, stores[0], 5, 11);
+    clear(env, stores[1], 0, 3);
+    finish(env, what, stores);
+  endtask
+
+  // Three stores cleared youngest first on consecutive cycles
+  task chain_case(avc_env env);
+    avc_instr stores[$];
+    string what = "three stores cleared youngest first";
+    stores = '{store(EEW_8, 40), store(EEW_32, 8), store(EEW_16, 20)};
+    start(env, what, stores);
+    clear(env, stores[2], 0, 19);
+    env.wait_cycles(1);
+    clear(env, stores[1], 0, 7);
+    env.wait_cycles(1);
+    clear(env, stores[0], 0, 19);
+    clear(env, stores[0], 20, 39);
+    finish(env, what, stores);
+  endtask
+
+  virtual task run(avc_env env);
+    int order[$] = '{0, 1, 2, 3, 4, 5};
+    order.shuffle();
+    foreach (order[i])
+      case (order[i])
+        0: split_case(env);
+        1: whole_case(env, EEW_32, 8);
+        2: whole_case(env, eew_e'(urange(0, 3)), urange(2, 32));
+        3: steps_case(env);
+        4: vstart_case(env);
+        default: chain_case(env);
+      endcase
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, checked == 7, $sformatf("%0d store pairs checked, expected 7", checked));
+    print_figures(env);
+  endfunction
+endclass
+
+// Load FU request at the stop held in the event cycle and withdrawn from the next
+class avc_dir_model_withdraw_test extends avc_dir_model_base;
+  `avc_register_test(avc_dir_model_withdraw_test, "dir_model_withdraw")
+
+  int hits;
+
+  task withdraw_case(avc_env env, mem_mode_e mode, eew_e eew, int vl, int fault, int held_group, bit with_younger);
+    avc_instr load = avc_instr::mem(FU_LOAD, mode, eew, vl);
+    avc_instr user;
+    logic [TVAL_W-1:0] tval = 64'h0000_0800_0000_0000 | TVAL_W'(fault);
+    int elems = elems_per_group(eew);
+    int event_cycle;
+    string what;
+    what = $sformatf("%s load eew %0d vl %0d, fault at %0d, request for group %0d held%s", mode.name(),
+                     8 << int'(eew), vl, fault, held_group, with_younger ? ", younger entry killed" : "");
+    $display("cycle %0d: %s", env.cycle, what);
+    load.req_order.push_back(held_group);
+    for (int k = 0; k < MAX_GROUPS; k++) if (load.group_mask[k] && k != held_group) load.req_order.push_back(k);
+    load.xlate_manual = 1'b1;
+    void'(send(env, load));
+    if (with_younger) begin
+      user = avc_instr::arith(FU_MAC, EEW_32, 8);
+      void'(send(env, user));
+      env.wait_dispatched(user);
+    end
+    wait_resolved(env, load);
+    env.wait_cycles(3);
+    if (fault > 0) begin
+      env.lsu.inject(load, avc_instr::xlate_range(0, fault - 1));
+      env.wait_cycles(6);
+    end
+    env.lsu.inject(load, avc_instr::xlate_fault(fault, CAUSE_LOAD_ACCESS, tval));
+    wait_event(env, load, what);
+    env.wait_idle();
+    if (load.event_cycle < 0) return;
+    event_cycle = load.event_cycle;
+
+    expect_event(env, load, ANS_TRAP, fault, vl, CAUSE_LOAD_ACCESS, tval, what);
+    expect_record(env, load, RET_TRAPPED, fault, vl, what);
+    if (with_younger) expect_squashed(env, user, event_cycle - 1, what);
+    if (fault == 0)
+      expect_true(env, load.ret_cycle == event_cycle + 1,
+                  $sformatf("%s: scenario missed, record in %0d for the event of %0d", what, load.ret_cycle,
+                            event_cycle));
+
+    // Held through the event cycle, never granted, gone from the next cycle
+    expect_true(env, requested(load, event_cycle - 1, held_group) && requested(load, event_cycle, held_group),
+                $sformatf("%s: scenario missed, group %0d not requested in cycles %0d and %0d", what, held_group,
+                          event_cycle - 1, event_cycle));
+    if (requested(load, event_cycle, held_group)) hits++;
+    for (int c = event_cycle + 1; c <= event_cycle + KILL_DRAIN + 2; c++)
+      expect_true(env, !requested(load, c, held_group),
+                  $sformatf("%s: group %0d requested in %0d, after the event", what, held_group, c));
+    for (int k = 0; k < MAX_GROUPS; k++) begin
+      int cycles[$];
+      int limits[$];
+      if (!load.group_mask[k]) continue;
+      grants_of(load, k, cycles, limits);
+      if (k * elems >= fault)
+        expect_true(env, cycles.size() == 0, $sformatf("%s: group %0d at or above the stop granted", what, k));
+      else
+        expect_true(env, cycles.size() == 1 && (cycles[0] < event_cycle || limits[0] == fault),
+                    $sformatf("%s: group %0d below the stop granted %0d times, limit %0d", what, k, cycles.size(),
+                              limits.size() > 0 ? limits[0] : -1));
+    end
+    expect_true(env, !err_seen[ERR_REPORT_FREE], {what, ": ERR_REPORT_FREE set"});
+    expect_no_errors(env, what);
+  endtask
+
+  // Random shape with at least two groups and the fault at element 0
+  task random_case(avc_env env);
+    eew_e eew = eew_e'(urange(0, 3));
+    int elems = elems_per_group(eew);
+    int vl = urange(elems + 1, min2(MAX_ELEMS, 4 * elems));
+    withdraw_case(env, chance(50) ? MEM_UNIT : MEM_STRIDED, eew, vl, 0, urange(0, (vl - 1) / elems), chance(50));
+  endtask
+
+  virtual task run(avc_env env);
+    withdraw_case(env, MEM_UNIT, EEW_32, 16, 0, 0, 1'b0);
+    withdraw_case(env, MEM_FOF, EEW_8, 40, 0, 1, 1'b0);
+    withdraw_case(env, MEM_INDEXED, EEW_64, 4, 0, 0, 1'b1);
+    withdraw_case(env, MEM_UNIT, EEW_32, 16, 8, 1, 1'b0);
+    random_case(env);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, hits == 5, $sformatf("request held in the event cycle in %0d of 5 cases", hits));
+    figures.push_back($sformatf("request at the stop held in the event cycle in %0d cases", hits));
+    print_figures(env);
+  endfunction
+endclass

@@ -116,6 +116,7 @@ class avc_trap_model extends avc_ref_model;
   int reserved_count;
   int window_drops;
   int stop_withdraw_cycles;
+  int horizon_pullbacks;
 
   // Decision of the cycle being checked
   avc_trap_entry event_entry;
@@ -662,6 +663,11 @@ class avc_trap_model extends avc_ref_model;
         illegal(ERR_XLATE_FREE, cycle, {what, " for a free or arithmetic entry"});
         continue;
       end
+
+      // Nothing for M after the cycle of its event
+      if (e.decided && cycle > e.event_cycle)
+        sb.fail($sformatf("%s: testbench reported after the event of cycle %0d for %s", what, e.event_cycle,
+                          e.name()));
       again = 1'b0;
       foreach (touched[i]) if (touched[i] == e) again = 1'b1;
       if (x.fault) begin
@@ -820,6 +826,14 @@ class avc_trap_model extends avc_ref_model;
       e.answered = 1'b1;
       e.ans_cycle = cycle + 1;
       last_ans_cycle = max2(last_ans_cycle, cycle + 1);
+
+      // Pull the stored horizon back to M, because the scalar core gives the tags after M to new
+      // instructions. It is dropped rather than set to M's tag: every later dispatch is younger than
+      // M, and the scalar core may start the new tags 64 or more past M before its next horizon.
+      if (horizon_valid && stag_older(e.disp.stag, horizon)) begin
+        horizon_valid = 1'b0;
+        horizon_pullbacks++;
+      end
       if (e.is_store && e.rel_limit >= e.stop && e.rel_done_cycle == NEVER) e.rel_done_cycle = cycle;
       if (e.kind == ANS_TRAP) trap_count++;
       else trim_count++;
@@ -884,9 +898,9 @@ class avc_trap_model extends avc_ref_model;
   endfunction
 
   function string trap_counts();
-    return $sformatf("traps %0d trims %0d, kills by trap %0d by flush %0d merged %0d, dispatches killed %0d, suppressed events %0d, empty trap kills pulsed %0d quiet %0d, reserved %0d, window drops %0d, max trap latency %0d",
+    return $sformatf("traps %0d trims %0d, kills by trap %0d by flush %0d merged %0d, dispatches killed %0d, suppressed events %0d, empty trap kills pulsed %0d quiet %0d, reserved %0d, window drops %0d, max trap latency %0d, horizon pullbacks %0d",
                      trap_count, trim_count, trap_kill_count, flush_kill_count, merged_kill_count,
                      dispatch_killed, suppressed_events, empty_trap_pulses, empty_trap_quiet,
-                     reserved_count, window_drops, max_trap_latency);
+                     reserved_count, window_drops, max_trap_latency, horizon_pullbacks);
   endfunction
 endclass
