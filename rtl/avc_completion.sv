@@ -148,7 +148,9 @@ module avc_completion
     logic done_clk;
     groups_t stored_r;
 
-    avc_clock_gate u_gate (
+    avc_clock_gate #(
+        .FLOPS(MAX_GROUPS)
+    ) u_gate (
         .i_clk    (i_clk),
         .i_enable (alloc_onehot[entry] || report_hit[entry]),
         .i_test_en(i_test_en),
@@ -241,6 +243,31 @@ module avc_completion
       end
     end
   end
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Chaining live bits and the error pulses
+  localparam int UNGATED_FLOPS = NUM_ENTRIES + 3;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned entry_total[NUM_ENTRIES];
+  int unsigned entry_enabled[NUM_ENTRIES];
+
+  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry_count
+    assign entry_total[entry]   = g_done[entry].u_gate.total_flops;
+    assign entry_enabled[entry] = g_done[entry].u_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops   = UNGATED_FLOPS;
+    enabled_flops = UNGATED_FLOPS;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      total_flops += entry_total[entry];
+      enabled_flops += entry_enabled[entry];
+    end
+  end
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

@@ -216,14 +216,34 @@ module avc_fault_horizon
 
   // Update the answered and decided bits
   // Both are cleared by a kill, so a decision suppressed by an older flush
-  // leaves no trace, and by a new dispatch into the slot.
-  always_ff @(posedge i_clk) begin
+  // leaves no trace, and by a new dispatch into the slot. The bank runs in
+  // reset, and otherwise only when an entry is answered, decided, killed or
+  // dispatched.
+  logic [NUM_ENTRIES-1:0] answered_nxt;
+  logic [NUM_ENTRIES-1:0] decided_nxt;
+  logic answer_enable;
+  logic answer_gclk;
+
+  assign answered_nxt = (answered_r | prefix | decide_hit) & ~i_kill_mask & ~alloc_hit;
+  assign decided_nxt = (decided_r | decide_hit) & ~i_kill_mask & ~alloc_hit;
+  assign answer_enable = !i_rst_n || (|newly_answered) || decide_valid || (|i_kill_mask) || i_alloc;
+
+  avc_clock_gate #(
+      .FLOPS(2 * NUM_ENTRIES)
+  ) u_answer_gate (
+      .i_clk    (i_clk),
+      .i_enable (answer_enable),
+      .i_test_en(i_test_en),
+      .o_gclk   (answer_gclk)
+  );
+
+  always_ff @(posedge answer_gclk) begin
     if (!i_rst_n) begin
       answered_r <= '0;
       decided_r  <= '0;
     end else begin
-      answered_r <= (answered_r | prefix | decide_hit) & ~i_kill_mask & ~alloc_hit;
-      decided_r  <= (decided_r | decide_hit) & ~i_kill_mask & ~alloc_hit;
+      answered_r <= answered_nxt;
+      decided_r  <= decided_nxt;
     end
   end
 
@@ -239,7 +259,9 @@ module avc_fault_horizon
     logic [VL_W-1:0] stop;
     logic stop_trim;
 
-    avc_clock_gate u_stop_gate (
+    avc_clock_gate #(
+        .FLOPS(VL_W + 1)
+    ) u_stop_gate (
         .i_clk    (i_clk),
         .i_enable (stop_enable[e]),
         .i_test_en(i_test_en),
@@ -269,8 +291,19 @@ module avc_fault_horizon
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (|newly_answered) ans_stag_r <= horizon_nxt;
+  logic stag_gclk;
+
+  avc_clock_gate #(
+      .FLOPS($bits(scalar_tag_t))
+  ) u_stag_gate (
+      .i_clk    (i_clk),
+      .i_enable (|newly_answered),
+      .i_test_en(i_test_en),
+      .o_gclk   (stag_gclk)
+  );
+
+  always_ff @(posedge stag_gclk) begin
+    ans_stag_r <= horizon_nxt;
   end
 
   assign o_ans_valid = ans_valid_r;
@@ -286,12 +319,50 @@ module avc_fault_horizon
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (decide_valid) event_r <= event_nxt;
+  logic event_gclk;
+
+  avc_clock_gate #(
+      .FLOPS($bits(answer_t))
+  ) u_event_gate (
+      .i_clk    (i_clk),
+      .i_enable (decide_valid),
+      .i_test_en(i_test_en),
+      .o_gclk   (event_gclk)
+  );
+
+  always_ff @(posedge event_gclk) begin
+    event_r <= event_nxt;
   end
 
   assign o_ans_event_valid = event_valid_r;
   assign o_ans_event = event_r;
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Answer and event valids
+  localparam int UNGATED_FLOPS = 2;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned entry_total[NUM_ENTRIES];
+  int unsigned entry_enabled[NUM_ENTRIES];
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_count
+    assign entry_total[e]   = gen_stop[e].u_stop_gate.total_flops;
+    assign entry_enabled[e] = gen_stop[e].u_stop_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops = UNGATED_FLOPS + u_answer_gate.total_flops + u_stag_gate.total_flops +
+        u_event_gate.total_flops;
+    enabled_flops = UNGATED_FLOPS + u_answer_gate.enabled_flops + u_stag_gate.enabled_flops +
+        u_event_gate.enabled_flops;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      total_flops += entry_total[e];
+      enabled_flops += entry_enabled[e];
+    end
+  end
+`endif
 
   // Assertions
 `ifndef SYNTHESIS
@@ -349,6 +420,10 @@ module avc_fault_horizon
   a_event_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid |->
       !(|(decide_hit & (answered_r | decided_r))));
+
+  a_answer_bank_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !answer_enable |->
+      answered_nxt == answered_r && decided_nxt == decided_r);
 
   a_decided_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(decided_r & ~answered_r)));

@@ -54,7 +54,6 @@ module avc_flag_merge
     output logic        o_flagq_settled
 );
 
-
   typedef struct packed {
     logic [FFLAGS_W-1:0] fflags;
     logic vxsat;
@@ -176,7 +175,9 @@ module avc_flag_merge
     logic gclk;
     entry_flags_t flags_r;
 
-    avc_clock_gate u_bank_gate (
+    avc_clock_gate #(
+        .FLOPS($bits(entry_flags_t))
+    ) u_bank_gate (
         .i_clk    (i_clk),
         .i_enable (bank_enable[e]),
         .i_test_en(i_test_en),
@@ -231,6 +232,31 @@ module avc_flag_merge
   end
 
   assign o_flagq_settled = settled_r;
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Settled answer
+  localparam int UNGATED_FLOPS = 1;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned entry_total[NUM_ENTRIES];
+  int unsigned entry_enabled[NUM_ENTRIES];
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_count
+    assign entry_total[e]   = gen_bank[e].u_bank_gate.total_flops;
+    assign entry_enabled[e] = gen_bank[e].u_bank_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops   = UNGATED_FLOPS;
+    enabled_flops = UNGATED_FLOPS;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      total_flops += entry_total[e];
+      enabled_flops += entry_enabled[e];
+    end
+  end
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

@@ -29,6 +29,9 @@ module avc_intake
     input logic     i_retire,
     input logic     i_drain,
 
+    input logic [  NUM_FUS-1:0] i_fu_running,
+    input logic [NUM_LANES-1:0] i_lane_running,
+
     output logic     o_alloc,
     output vcu_tag_t o_alloc_tag,
     output entry_t   o_alloc_entry,
@@ -62,14 +65,6 @@ module avc_intake
     return VL_W'((lane * LANE_SIZE) >> (3 + int'(eew)));
   endfunction
 
-  // Accept dispatch
-  // In a full table the tail sits on the one slot that can retire, which is
-  // the head or, while it is held, the reserved slot.
-  assign o_disp_ready = i_rst_n && !i_drain && (!i_full || i_retire);
-  assign o_disp_tag = i_tail;
-  assign o_alloc = i_disp_valid && o_disp_ready;
-  assign o_alloc_tag = i_tail;
-
   logic is_memory;
   logic [FIELD_W-1:0] nf_m1;
   logic is_segment;
@@ -84,71 +79,124 @@ module avc_intake
   logic [VL_W-1:0] evl_last;
   logic has_elems;
   logic has_groups;
-  logic [VL_W-1:0] first_group;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the assertions read the bits above the segment field.
   logic [VL_W-1:0] last_group;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign shift = group_shift(i_disp.eew);
   assign vstart_wide = VL_W'(i_disp.vstart);
   assign evl_last = i_disp.evl - VL_W'(1);
   assign has_elems = vstart_wide < i_disp.evl;
+  assign has_groups = has_elems || (i_disp.group_mode == GRP_SCALAR);
+  assign last_group = (i_disp.group_mode == GRP_RANGE) ? evl_last >> shift : '0;
 
-  always_comb begin
-    has_groups  = has_elems;
-    first_group = '0;
-    last_group  = '0;
-    if (i_disp.group_mode == GRP_RANGE) begin
-      first_group = vstart_wide >> shift;
-      last_group  = evl_last >> shift;
-    end
-    if (i_disp.group_mode == GRP_SCALAR) begin
-      has_groups = 1'b1;
-    end
-  end
-
-  // Number segment groups as g * nf + field
-  logic [FIELD_W-1:0] first_short;
+  // Find the last segment group g * nf + field
+  // Only the range error reads it, one cycle late.
   logic [FIELD_W-1:0] last_short;
-  logic [FLAT_W-1:0] first_flat;
-  logic [FLAT_W-1:0] last_flat;
-  logic [VL_W-1:0] flat_low;
-  logic [VL_W-1:0] flat_high;
+  logic [ FLAT_W-1:0] last_flat;
 
-  assign first_short = first_group[FIELD_W-1:0];
   assign last_short = last_group[FIELD_W-1:0];
-  assign first_flat = FLAT_W'(first_short * nf_m1) + FLAT_W'(first_short);
-  assign last_flat = FLAT_W'(last_short * nf_m1) + FLAT_W'(last_short) + FLAT_W'(nf_m1);
-  assign flat_low = is_segment ? VL_W'(first_flat) : first_group;
-  assign flat_high = is_segment ? VL_W'(last_flat) : last_group;
+  assign last_flat  = FLAT_W'(last_short * nf_m1) + FLAT_W'(last_short) + FLAT_W'(nf_m1);
 
   // Build the group masks
+  // A segment group g * nf + field belongs to the entry when its element
+  // group g does, so each group reads the element group mask at its index
+  // divided by nf, a constant for each field count. No product then sits on
+  // the path from the dispatch port to the stored masks.
   logic [MAX_GROUPS-1:0] group_mask;
   logic [MAX_GROUPS-1:0] elem_group_mask;
 
+  // Compare vstart and evl with constants, one pair for each EEW, because
+  // g >= vstart / E is vstart < (g + 1) * E and g <= (evl - 1) / E is
+  // evl > g * E. Only the single-group modes use group 0 alone.
   always_comb begin
     for (int group = 0; group < MAX_GROUPS; group++) begin
-      elem_group_mask[group] = has_groups && (VL_W'(group) >= first_group)
-          && (VL_W'(group) <= last_group);
-      group_mask[group] = has_groups && (VL_W'(group) >= flat_low) && (VL_W'(group) <= flat_high);
+      logic [3:0] in_range;
+      for (int width = 0; width < 4; width++) begin
+        int elems;
+        elems = 1 << int'(group_shift(eew_e'(width)));
+        in_range[width] = (vstart_wide < VL_W'((group + 1) * elems))
+            && (i_disp.evl > VL_W'(group * elems));
+      end
+      if (i_disp.group_mode == GRP_RANGE) begin
+        elem_group_mask[group] = has_groups && in_range[i_disp.eew];
+      end else begin
+        elem_group_mask[group] = has_groups && (group == 0);
+      end
+    end
+    for (int group = 0; group < MAX_GROUPS; group++) begin
+      group_mask[group] = elem_group_mask[group];
+      for (int fields = 2; fields <= 2 ** FIELD_W; fields++) begin
+        if (nf_m1 == FIELD_W'(fields - 1)) group_mask[group] = elem_group_mask[group/fields];
+      end
     end
   end
 
   // Build the lane mask from the widest EEW
-  eew_e widest;
+  // The widest EEW is kept as a thermometer over the three EEWs, and each lane
+  // takes the OR of its compares at every EEW the thermometer reaches, which
+  // equals the compare at the widest one because a wider EEW only lowers the
+  // threshold. No max or mux then sits on the path to o_disp_ready.
+  logic [3:0] wide_at_least;
+  logic [3:0][NUM_LANES-1:0] above;
   logic [NUM_LANES-1:0] lane_mask;
 
   always_comb begin
-    widest = i_disp.eew;
-    if (i_disp.src_eew > widest) widest = i_disp.src_eew;
-    if (i_disp.idx_eew > widest) widest = i_disp.idx_eew;
+    for (int width = 0; width < 4; width++) begin
+      wide_at_least[width] = (int'(i_disp.eew) >= width) || (int'(i_disp.src_eew) >= width)
+          || (int'(i_disp.idx_eew) >= width);
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int width = 0; width < 4; width++) begin
+        above[width][lane] = i_disp.evl > lane_threshold(lane, eew_e'(width));
+      end
+    end
   end
 
   // Keep lane 0 for scalar results, which read element 0 whatever evl is
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_mask[lane] = (i_disp.op_class == FU_PERM) || (i_disp.evl > lane_threshold(lane, widest));
+      lane_mask[lane] = i_disp.op_class == FU_PERM;
+      for (int width = 0; width < 4; width++) begin
+        lane_mask[lane] = lane_mask[lane] || (wide_at_least[width] && above[width][lane]);
+      end
     end
     if (i_disp.group_mode == GRP_SCALAR) lane_mask[0] = 1'b1;
   end
+
+  // Accept dispatch
+  // In a full table the tail sits on the one slot that can retire, which is
+  // the head or, while it is held, the reserved slot. The FU and lanes of the
+  // presented instruction must have their clocks running.
+  logic [NUM_FUS-1:0] fu_mask;
+  logic clocks_running;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUS; f++) begin
+      fu_mask[f] = i_disp.op_class == op_class_e'(f);
+    end
+  end
+
+  // Check the lanes at each EEW the thermometer reaches
+  // This repeats the lane mask in a form that meets the running lanes early,
+  // because the stored lane mask has a large load.
+  logic [3:0] width_lanes_ok;
+  logic lanes_ok;
+
+  always_comb begin
+    for (int width = 0; width < 4; width++) begin
+      width_lanes_ok[width] = !wide_at_least[width] || ((above[width] & ~i_lane_running) == '0);
+    end
+    lanes_ok = (&width_lanes_ok) && ((i_disp.op_class != FU_PERM) || (&i_lane_running))
+        && ((i_disp.group_mode != GRP_SCALAR) || i_lane_running[0]);
+  end
+
+  assign clocks_running = ((fu_mask & ~i_fu_running) == '0) && lanes_ok;
+  assign o_disp_ready = i_rst_n && !i_drain && (!i_full || i_retire) && clocks_running;
+  assign o_disp_tag = i_tail;
+  assign o_alloc = i_disp_valid && o_disp_ready;
+  assign o_alloc_tag = i_tail;
 
   // Assemble the entry
   always_comb begin
@@ -201,8 +249,38 @@ module avc_intake
     o_error[ERR_SEGMENT_RANGE] = segment_range_r;
   end
 
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Error pulses
+  localparam int UNGATED_FLOPS = 2;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+
+  assign total_flops   = UNGATED_FLOPS;
+  assign enabled_flops = UNGATED_FLOPS;
+`endif
+
   // Assertions
 `ifndef SYNTHESIS
+  logic [VL_W-1:0] first_group;
+  logic [MAX_GROUPS-1:0] range_mask;
+
+  // Find the element group range by division
+  always_comb begin
+    first_group = (i_disp.group_mode == GRP_RANGE) ? vstart_wide >> shift : '0;
+    for (int group = 0; group < MAX_GROUPS; group++) begin
+      range_mask[group] = has_groups && (VL_W'(group) >= first_group) && (VL_W'(group) <= last_group);
+    end
+  end
+
+  a_dispatch_clocks_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> clocks_running);
+
+  a_lane_check_matches_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_disp
+  ) |-> lanes_ok == ((lane_mask & ~i_lane_running) == '0));
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_disp_ready);
@@ -227,9 +305,14 @@ module avc_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc && !is_memory |-> i_disp.nf_m1 == '0);
 
+  a_group_mask_matches_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_disp
+  ) |-> range_mask == elem_group_mask);
+
   a_groups_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc && has_groups |-> 32'(flat_high) < MAX_GROUPS);
+      o_alloc && has_groups |-> 32'(is_segment ? VL_W'(last_flat) : last_group) < MAX_GROUPS);
 
   a_segment_groups_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

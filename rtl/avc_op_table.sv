@@ -109,7 +109,9 @@ module avc_op_table
     logic   entry_clk;
     entry_t stored_r;
 
-    avc_clock_gate u_gate (
+    avc_clock_gate #(
+        .FLOPS($bits(entry_t))
+    ) u_gate (
         .i_clk    (i_clk),
         .i_enable (alloc_onehot[entry]),
         .i_test_en(i_test_en),
@@ -225,10 +227,19 @@ module avc_op_table
 
   // Hold the horizon tag
   // The tag is left out of reset because horizon_valid_r qualifies every read of it.
-  always_ff @(posedge i_clk) begin
-    if (i_resolve_valid) begin
-      horizon_r <= i_resolve_stag;
-    end
+  logic horizon_gclk;
+
+  avc_clock_gate #(
+      .FLOPS($bits(scalar_tag_t))
+  ) u_horizon_gate (
+      .i_clk    (i_clk),
+      .i_enable (i_resolve_valid),
+      .i_test_en(i_test_en),
+      .o_gclk   (horizon_gclk)
+  );
+
+  always_ff @(posedge horizon_gclk) begin
+    horizon_r <= i_resolve_stag;
   end
 
   // Drive outputs
@@ -240,6 +251,31 @@ module avc_op_table
   assign o_resolved = resolved_r;
   assign o_reserved_valid = reserved_valid_r;
   assign o_reserved_tag = vcu_tag_t'(reserved_r);
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Valid and resolved bits, pointers, the reserved slot and the horizon valid
+  localparam int UNGATED_FLOPS = 2 * NUM_ENTRIES + 3 * ENTRY_BITS + 3;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned entry_total[NUM_ENTRIES];
+  int unsigned entry_enabled[NUM_ENTRIES];
+
+  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry_count
+    assign entry_total[entry]   = g_entry[entry].u_gate.total_flops;
+    assign entry_enabled[entry] = g_entry[entry].u_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops   = UNGATED_FLOPS + u_horizon_gate.total_flops;
+    enabled_flops = UNGATED_FLOPS + u_horizon_gate.enabled_flops;
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      total_flops += entry_total[entry];
+      enabled_flops += entry_enabled[entry];
+    end
+  end
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

@@ -12,6 +12,7 @@ package avc_pkg;
   localparam int XLATE_PORTS = 2;
   localparam int KILL_DRAIN = 4;
   localparam int SCALAR_TAG_W = 7;
+  localparam int CE_HOLD_OFF = 16;
 
   // Derived widths, sized for the full configuration
   localparam int TAG_W = $clog2(NUM_ENTRIES);

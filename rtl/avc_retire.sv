@@ -129,7 +129,9 @@ module avc_retire
     end
   end
 
-  avc_clock_gate u_ret_gate (
+  avc_clock_gate #(
+      .FLOPS($bits(retire_t))
+  ) u_ret_gate (
       .i_clk    (i_clk),
       .i_enable (o_retire),
       .i_test_en(i_test_en),
@@ -142,6 +144,18 @@ module avc_retire
 
   assign o_ret_valid = ret_valid_r;
   assign o_ret = ret_r;
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Record valid
+  localparam int UNGATED_FLOPS = 1;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+
+  assign total_flops   = UNGATED_FLOPS + u_ret_gate.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_ret_gate.enabled_flops;
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

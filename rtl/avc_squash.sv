@@ -218,13 +218,36 @@ module avc_squash
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (any_kill) broadcast_mask_r <= broadcast_nxt;
+  logic broadcast_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(NUM_ENTRIES)
+  ) u_broadcast_gate (
+      .i_clk    (i_clk),
+      .i_enable (any_kill),
+      .i_test_en(i_test_en),
+      .o_gclk   (broadcast_gclk)
+  );
+
+  always_ff @(posedge broadcast_gclk) begin
+    broadcast_mask_r <= broadcast_nxt;
   end
 
   assign o_broadcast_valid = broadcast_valid_r;
   assign o_broadcast_mask = broadcast_mask_r;
   assign o_err_flush_resolved = err_flush_r;
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Drain counter and window, broadcast valid and the flush error pulse
+  localparam int UNGATED_FLOPS = COUNT_W + 3;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+
+  assign total_flops   = UNGATED_FLOPS + u_broadcast_gate.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_broadcast_gate.enabled_flops;
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

@@ -9,4 +9,5 @@ avc_write_grant.sv
 avc_fault_horizon.sv
 avc_flag_merge.sv
 avc_retire.sv
+avc_power_ctrl.sv
 avc_vcu.sv

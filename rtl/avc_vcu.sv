@@ -14,6 +14,7 @@ module avc_vcu
   import avc_pkg::ERR_GROUP_RANGE;
   import avc_pkg::ERR_XLATE_RANGE;
   import avc_pkg::ERR_XLATE_FREE;
+  import avc_pkg::ERR_CE_HANDSHAKE;
   import avc_pkg::FU_STORE;
   import avc_pkg::scalar_tag_t;
   import avc_pkg::vcu_tag_t;
@@ -92,20 +93,21 @@ module avc_vcu
     input  scalar_tag_t i_flagq_stag,
     output logic        o_flagq_settled,
 
-    // Interrupts and power
+    // Interrupts
     // verilator lint_off UNUSEDSIGNAL
-    // Interrupts, wake hints and acknowledges are taken by the interrupt and
-    // power units, which are not part of this build.
-    input  logic                        i_irq_pending,
-    output logic                        o_irq_accept_valid,
-    output irq_accept_t                 o_irq_accept,
-    input  logic                        i_wake_valid,
-    input  wake_t                       i_wake,
-    output logic        [  NUM_FUS-1:0] o_fu_ce_req,
-    input  logic        [  NUM_FUS-1:0] i_fu_ce_ack,
-    output logic        [NUM_LANES-1:0] o_lane_ce_req,
-    input  logic        [NUM_LANES-1:0] i_lane_ce_ack,
+    // Interrupts are taken by the interrupt unit, which is not part of this build.
+    input  logic        i_irq_pending,
     // verilator lint_on UNUSEDSIGNAL
+    output logic        o_irq_accept_valid,
+    output irq_accept_t o_irq_accept,
+
+    // Clock-enable requests
+    input  logic                  i_wake_valid,
+    input  wake_t                 i_wake,
+    output logic  [  NUM_FUS-1:0] o_fu_ce_req,
+    input  logic  [  NUM_FUS-1:0] i_fu_ce_ack,
+    output logic  [NUM_LANES-1:0] o_lane_ce_req,
+    input  logic  [NUM_LANES-1:0] i_lane_ce_ack,
 
     // Protocol errors
     output logic [ERR_W-1:0] o_err_status
@@ -176,6 +178,11 @@ module avc_vcu
   logic ret_valid;
   logic flagq_settled;
 
+  // Power
+  logic [NUM_FUS-1:0] fu_running;
+  logic [NUM_LANES-1:0] lane_running;
+  logic ce_err_handshake;
+
   // Errors
   logic [ERR_W-1:0] intake_error;
   logic [ERR_W-1:0] completion_error;
@@ -212,21 +219,23 @@ module avc_vcu
       .MAX_GROUPS (MAX_GROUPS),
       .MAX_ELEMS  (MAX_ELEMS)
   ) u_intake (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_test_en    (i_test_en),
-      .i_disp_valid (i_disp_valid),
-      .i_disp       (i_disp),
-      .o_disp_ready (o_disp_ready),
-      .o_disp_tag   (o_disp_tag),
-      .i_full       (full),
-      .i_tail       (tail),
-      .i_retire     (retire),
-      .i_drain      (drain),
-      .o_alloc      (alloc),
-      .o_alloc_tag  (alloc_tag),
-      .o_alloc_entry(alloc_entry),
-      .o_error      (intake_error)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
+      .i_disp_valid  (i_disp_valid),
+      .i_disp        (i_disp),
+      .o_disp_ready  (o_disp_ready),
+      .o_disp_tag    (o_disp_tag),
+      .i_full        (full),
+      .i_tail        (tail),
+      .i_retire      (retire),
+      .i_drain       (drain),
+      .i_fu_running  (fu_running),
+      .i_lane_running(lane_running),
+      .o_alloc       (alloc),
+      .o_alloc_tag   (alloc_tag),
+      .o_alloc_entry (alloc_entry),
+      .o_error       (intake_error)
   );
 
   avc_op_table #(
@@ -482,6 +491,31 @@ module avc_vcu
       .o_ret           (o_ret)
   );
 
+  avc_power_ctrl #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_power_ctrl (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_en      (i_test_en),
+      .i_valid        (valid),
+      .i_entry        (entry),
+      .i_disp_valid   (i_disp_valid),
+      .i_disp_class   (alloc_entry.op_class),
+      .i_disp_lanes   (alloc_entry.lane_mask),
+      .i_wake_valid   (i_wake_valid),
+      .i_wake         (i_wake),
+      .o_fu_ce_req    (o_fu_ce_req),
+      .i_fu_ce_ack    (i_fu_ce_ack),
+      .o_lane_ce_req  (o_lane_ce_req),
+      .i_lane_ce_ack  (i_lane_ce_ack),
+      .o_fu_running   (fu_running),
+      .o_lane_running (lane_running),
+      .o_err_handshake(ce_err_handshake)
+  );
+
   // Gather protocol errors
   always_comb begin
     error_pulse = intake_error | completion_error;
@@ -490,6 +524,7 @@ module avc_vcu
     error_pulse[ERR_REPORT_FREE] = error_pulse[ERR_REPORT_FREE] || grant_err_free;
     error_pulse[ERR_GROUP_RANGE] = error_pulse[ERR_GROUP_RANGE] || grant_err_range;
     error_pulse[ERR_FLUSH_RESOLVED] = error_pulse[ERR_FLUSH_RESOLVED] || flush_err_resolved;
+    error_pulse[ERR_CE_HANDSHAKE] = error_pulse[ERR_CE_HANDSHAKE] || ce_err_handshake;
   end
 
   always_ff @(posedge i_clk) begin
@@ -501,12 +536,6 @@ module avc_vcu
   end
 
   assign o_err_status = err_status_r;
-
-  // Hold clock-enable requests
-  // A request register cleared by reset would still be low in the first cycle
-  // after it, so the requests follow the reset input directly.
-  assign o_fu_ce_req = {NUM_FUS{i_rst_n}};
-  assign o_lane_ce_req = {NUM_LANES{i_rst_n}};
 
   // Tie off interrupts
   assign o_irq_accept_valid = 1'b0;
@@ -523,6 +552,27 @@ module avc_vcu
   assign o_kill_mask = broadcast_mask;
   assign o_rel_valid = rel_valid && i_rst_n;
   assign o_flagq_settled = flagq_settled && i_rst_n;
+
+  // Count the flops clocked in this cycle
+  // The testbench reads both sums for the idle target. The top's own flops are
+  // the sticky error bits.
+`ifndef SYNTHESIS
+  localparam int UNGATED_FLOPS = ERR_W;
+
+  // verilator lint_off UNUSEDSIGNAL
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign total_flops = UNGATED_FLOPS + u_intake.total_flops + u_op_table.total_flops +
+      u_squash.total_flops + u_completion.total_flops + u_xlate_track.total_flops +
+      u_write_grant.total_flops + u_fault_horizon.total_flops + u_flag_merge.total_flops +
+      u_retire.total_flops + u_power_ctrl.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_intake.enabled_flops + u_op_table.enabled_flops +
+      u_squash.enabled_flops + u_completion.enabled_flops + u_xlate_track.enabled_flops +
+      u_write_grant.enabled_flops + u_fault_horizon.enabled_flops + u_flag_merge.enabled_flops +
+      u_retire.enabled_flops + u_power_ctrl.enabled_flops;
+`endif
 
   // Assertions
 `ifndef SYNTHESIS
@@ -609,9 +659,6 @@ module avc_vcu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> &(o_err_status | ~$past(
       o_err_status
   )));
-
-  a_ce_requests_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&o_fu_ce_req) && (&o_lane_ce_req));
 `endif
 
 endmodule

@@ -282,13 +282,29 @@ module avc_write_grant
     end
   end
 
+  // Capture every valid request, granted or not, because grant_valid_r
+  // qualifies the fields. The gate enable then stays off the grant path.
   for (genvar f = 0; f < NUM_FUS; f++) begin : gen_grant
-    always_ff @(posedge i_clk) begin
-      if (o_wr_grant[f]) begin
-        grant_tag_r[f]  <= i_wr_req[f].tag;
-        grant_flat_r[f] <= req_flat[f];
-      end
+    logic gclk;
+    vcu_tag_t tag;
+    logic [MAX_GROUPS-1:0] flat;
+
+    avc_clock_gate #(
+        .FLOPS($bits(vcu_tag_t) + MAX_GROUPS)
+    ) u_grant_gate (
+        .i_clk    (i_clk),
+        .i_enable (i_wr_req_valid[f]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      tag  <= i_wr_req[f].tag;
+      flat <= req_flat[f];
     end
+
+    assign grant_tag_r[f]  = tag;
+    assign grant_flat_r[f] = flat;
   end
 
   // Gather last cycle's grants per entry
@@ -308,7 +324,9 @@ module avc_write_grant
     logic gclk;
     logic [MAX_GROUPS-1:0] groups;
 
-    avc_clock_gate u_granted_gate (
+    avc_clock_gate #(
+        .FLOPS(MAX_GROUPS)
+    ) u_granted_gate (
         .i_clk    (i_clk),
         .i_enable (granted_enable[e]),
         .i_test_en(i_test_en),
@@ -373,13 +391,27 @@ module avc_write_grant
 
   // Track the release limit of every store
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_release
-    always_ff @(posedge i_clk) begin
+    logic gclk;
+    logic [VL_W-1:0] limit;
+
+    avc_clock_gate #(
+        .FLOPS(VL_W)
+    ) u_release_gate (
+        .i_clk    (i_clk),
+        .i_enable (alloc_hit[e] || release_pick[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
       if (alloc_hit[e]) begin
-        release_limit_r[e] <= VL_W'(i_alloc_entry.vstart);
-      end else if (release_pick[e]) begin
-        release_limit_r[e] <= release_target[e];
+        limit <= VL_W'(i_alloc_entry.vstart);
+      end else begin
+        limit <= release_target[e];
       end
     end
+
+    assign release_limit_r[e] = limit;
   end
 
   assign o_release_done = release_done;
@@ -393,12 +425,61 @@ module avc_write_grant
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (|release_pick) rel_r <= release_nxt;
+  logic rel_gclk;
+
+  avc_clock_gate #(
+      .FLOPS($bits(release_t))
+  ) u_rel_gate (
+      .i_clk    (i_clk),
+      .i_enable (|release_pick),
+      .i_test_en(i_test_en),
+      .o_gclk   (rel_gclk)
+  );
+
+  always_ff @(posedge rel_gclk) begin
+    rel_r <= release_nxt;
   end
 
   assign o_rel_valid = rel_valid_r;
   assign o_rel = rel_r;
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Error pulses, grant valids and the release valid
+  localparam int UNGATED_FLOPS = 3 + NUM_FUS;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned entry_total[NUM_ENTRIES];
+  int unsigned entry_enabled[NUM_ENTRIES];
+  int unsigned port_total[NUM_FUS];
+  int unsigned port_enabled[NUM_FUS];
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_count
+    assign entry_total[e] = gen_granted[e].u_granted_gate.total_flops +
+        gen_release[e].u_release_gate.total_flops;
+    assign entry_enabled[e] = gen_granted[e].u_granted_gate.enabled_flops +
+        gen_release[e].u_release_gate.enabled_flops;
+  end
+
+  for (genvar f = 0; f < NUM_FUS; f++) begin : gen_port_count
+    assign port_total[f]   = gen_grant[f].u_grant_gate.total_flops;
+    assign port_enabled[f] = gen_grant[f].u_grant_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops   = UNGATED_FLOPS + u_rel_gate.total_flops;
+    enabled_flops = UNGATED_FLOPS + u_rel_gate.enabled_flops;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      total_flops += entry_total[e];
+      enabled_flops += entry_enabled[e];
+    end
+    for (int f = 0; f < NUM_FUS; f++) begin
+      total_flops += port_total[f];
+      enabled_flops += port_enabled[f];
+    end
+  end
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

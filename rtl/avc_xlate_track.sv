@@ -218,7 +218,9 @@ module avc_xlate_track
     logic [VSTART_W-1:0] vstart;
     logic [VL_W-1:0] evl;
 
-    avc_clock_gate u_range_gate (
+    avc_clock_gate #(
+        .FLOPS(1 + VSTART_W + VL_W)
+    ) u_range_gate (
         .i_clk    (i_clk),
         .i_enable (alloc_hit[e]),
         .i_test_en(i_test_en),
@@ -300,21 +302,51 @@ module avc_xlate_track
   end
 
   for (genvar p = 0; p < XLATE_PORTS; p++) begin : gen_report
-    always_ff @(posedge i_clk) begin
-      if (xlate_accept[p]) begin
-        rep_tag_r[p] <= i_xlate[p].tag;
-        rep_fault_r[p] <= i_xlate[p].fault;
-        rep_lo_r[p] <= i_xlate[p].lo[ELEMS_W-1:0];
-        rep_hi_r[p] <= i_xlate[p].hi[ELEMS_W-1:0];
-      end
+    logic report_gclk;
+    logic cause_gclk;
+    vcu_tag_t tag;
+    logic fault;
+    elem_t lo;
+    elem_t hi;
+    logic [CAUSE_W-1:0] cause;
+    logic [TVAL_W-1:0] tval;
+
+    avc_clock_gate #(
+        .FLOPS($bits(vcu_tag_t) + 1 + 2 * ELEMS_W)
+    ) u_report_gate (
+        .i_clk    (i_clk),
+        .i_enable (xlate_accept[p]),
+        .i_test_en(i_test_en),
+        .o_gclk   (report_gclk)
+    );
+
+    always_ff @(posedge report_gclk) begin
+      tag <= i_xlate[p].tag;
+      fault <= i_xlate[p].fault;
+      lo <= i_xlate[p].lo[ELEMS_W-1:0];
+      hi <= i_xlate[p].hi[ELEMS_W-1:0];
     end
 
-    always_ff @(posedge i_clk) begin
-      if (xlate_accept[p] && i_xlate[p].fault) begin
-        rep_cause_r[p] <= i_xlate[p].cause;
-        rep_tval_r[p]  <= i_xlate[p].tval;
-      end
+    avc_clock_gate #(
+        .FLOPS(CAUSE_W + TVAL_W)
+    ) u_cause_gate (
+        .i_clk    (i_clk),
+        .i_enable (xlate_accept[p] && i_xlate[p].fault),
+        .i_test_en(i_test_en),
+        .o_gclk   (cause_gclk)
+    );
+
+    always_ff @(posedge cause_gclk) begin
+      cause <= i_xlate[p].cause;
+      tval  <= i_xlate[p].tval;
     end
+
+    assign rep_tag_r[p] = tag;
+    assign rep_fault_r[p] = fault;
+    assign rep_lo_r[p] = lo;
+    assign rep_hi_r[p] = hi;
+    assign rep_cause_r[p] = cause;
+    assign rep_tval_r[p] = tval;
   end
 
   // Register the bitmap initialization of a memory entry with elements
@@ -328,8 +360,19 @@ module avc_xlate_track
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_alloc) init_tag_r <= i_alloc_tag;
+  logic init_gclk;
+
+  avc_clock_gate #(
+      .FLOPS($bits(vcu_tag_t))
+  ) u_init_gate (
+      .i_clk    (i_clk),
+      .i_enable (i_alloc),
+      .i_test_en(i_test_en),
+      .o_gclk   (init_gclk)
+  );
+
+  always_ff @(posedge init_gclk) begin
+    init_tag_r <= i_alloc_tag;
   end
 
   // Build the initial bitmap
@@ -347,16 +390,21 @@ module avc_xlate_track
   end
 
   // Decode the registered reports
-  // An entry retired or killed since the report, or given to a new dispatch
-  // in this cycle, drops it.
+  // An entry retired or killed since the report drops it. An entry given to a
+  // new dispatch in this cycle drops it too, but that is applied late: the
+  // dispatch rewrites the cleared and fault valid bits and the bitmap itself,
+  // and masks the update stage, so the late allocate stays off the bitmap
+  // merge.
+  logic [XLATE_PORTS-1:0] rep_any;
+
   always_comb begin
     for (int p = 0; p < XLATE_PORTS; p++) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        rep_entry[p][e] = rep_valid_r[p] && (rep_tag_r[p] == vcu_tag_t'(e)) && i_valid[e] &&
-            !alloc_hit[e];
-        rep_hit[p][e] = rep_entry[p][e] && !rep_fault_r[p];
+        rep_entry[p][e] = rep_valid_r[p] && (rep_tag_r[p] == vcu_tag_t'(e)) && i_valid[e];
+        rep_hit[p][e]   = rep_entry[p][e] && !rep_fault_r[p];
       end
-      rep_live[p] = |rep_entry[p];
+      rep_any[p]  = |rep_entry[p];
+      rep_live[p] = |(rep_entry[p] & ~alloc_hit);
       rep_mask[p] = thermo_ge(rep_lo_r[p]) & thermo_le(rep_hi_r[p]);
     end
   end
@@ -383,7 +431,9 @@ module avc_xlate_track
     logic gclk;
     bitmap_t bits;
 
-    avc_clock_gate u_bitmap_gate (
+    avc_clock_gate #(
+        .FLOPS(MAX_ELEMS)
+    ) u_bitmap_gate (
         .i_clk    (i_clk),
         .i_enable (bitmap_enable[e]),
         .i_test_en(i_test_en),
@@ -398,17 +448,36 @@ module avc_xlate_track
   end
 
   // Update the cleared bits
-  always_ff @(posedge i_clk) begin
+  // The bank runs in reset, and otherwise only on a dispatch or a report.
+  logic cleared_gclk;
+  logic [NUM_ENTRIES-1:0] cleared_update;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (alloc_hit[e]) begin
+        cleared_update[e] = !alloc_mem || alloc_empty;
+      end else if (report_enable[e]) begin
+        cleared_update[e] = cleared_nxt[e];
+      end else begin
+        cleared_update[e] = cleared_r[e];
+      end
+    end
+  end
+
+  avc_clock_gate #(
+      .FLOPS(NUM_ENTRIES)
+  ) u_cleared_gate (
+      .i_clk    (i_clk),
+      .i_enable (!i_rst_n || i_alloc || (|report_enable)),
+      .i_test_en(i_test_en),
+      .o_gclk   (cleared_gclk)
+  );
+
+  always_ff @(posedge cleared_gclk) begin
     if (!i_rst_n) begin
       cleared_r <= '0;
     end else begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (alloc_hit[e]) begin
-          cleared_r[e] <= !alloc_mem || alloc_empty;
-        end else if (report_enable[e]) begin
-          cleared_r[e] <= cleared_nxt[e];
-        end
-      end
+      cleared_r <= cleared_update;
     end
   end
 
@@ -429,7 +498,7 @@ module avc_xlate_track
         cur_fault_elem[p] = cur_fault_elem[p] | ({ELEMS_W{rep_tag_r[p] == vcu_tag_t'(e)}} &
                                                  fault_elem_r[e]);
       end
-      fault_hit[p]   = rep_fault_r[p] && rep_live[p] && !(|(rep_entry[p] & cleared_r));
+      fault_hit[p]   = rep_fault_r[p] && rep_any[p] && !(|(rep_entry[p] & cleared_r));
       fault_lower[p] = fault_hit[p] && (!cur_fault_valid[p] || (rep_lo_r[p] < cur_fault_elem[p]));
     end
 
@@ -470,7 +539,9 @@ module avc_xlate_track
     logic [CAUSE_W-1:0] cause;
     logic [TVAL_W-1:0] tval;
 
-    avc_clock_gate u_fault_gate (
+    avc_clock_gate #(
+        .FLOPS(ELEMS_W + CAUSE_W + TVAL_W)
+    ) u_fault_gate (
         .i_clk    (i_clk),
         .i_enable (fault_write[e]),
         .i_test_en(i_test_en),
@@ -495,7 +566,18 @@ module avc_xlate_track
     assign o_fault_tval[e]  = tval;
   end
 
-  always_ff @(posedge i_clk) begin
+  logic fault_valid_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(NUM_ENTRIES)
+  ) u_fault_valid_gate (
+      .i_clk    (i_clk),
+      .i_enable (!i_rst_n || i_alloc || (|fault_write)),
+      .i_test_en(i_test_en),
+      .o_gclk   (fault_valid_gclk)
+  );
+
+  always_ff @(posedge fault_valid_gclk) begin
     if (!i_rst_n) begin
       fault_valid_r <= '0;
     end else begin
@@ -515,13 +597,29 @@ module avc_xlate_track
   end
 
   for (genvar p = 0; p < XLATE_PORTS; p++) begin : gen_update
-    always_ff @(posedge i_clk) begin
-      if (rep_live[p]) begin
-        upd_tag_r[p] <= rep_tag_r[p];
-        upd_fault_valid_r[p] <= new_fault_valid[p];
-        upd_fault_elem_r[p] <= new_fault_elem[p];
-      end
+    logic gclk;
+    vcu_tag_t tag;
+    logic fault_valid;
+    elem_t fault_elem;
+
+    avc_clock_gate #(
+        .FLOPS($bits(vcu_tag_t) + 1 + ELEMS_W)
+    ) u_update_gate (
+        .i_clk    (i_clk),
+        .i_enable (rep_live[p]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      tag <= rep_tag_r[p];
+      fault_valid <= new_fault_valid[p];
+      fault_elem <= new_fault_elem[p];
     end
+
+    assign upd_tag_r[p] = tag;
+    assign upd_fault_valid_r[p] = fault_valid;
+    assign upd_fault_elem_r[p] = fault_elem;
   end
 
   // Encode the frontier and settle the fault of each changed entry
@@ -562,13 +660,29 @@ module avc_xlate_track
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic settled_gclk;
+  logic [NUM_ENTRIES-1:0] settled_update;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      settled_update[e] = settled_enable[e] ? settled_nxt[e] : settled_r[e];
+    end
+  end
+
+  avc_clock_gate #(
+      .FLOPS(NUM_ENTRIES)
+  ) u_settled_gate (
+      .i_clk    (i_clk),
+      .i_enable (!i_rst_n || (|settled_enable)),
+      .i_test_en(i_test_en),
+      .o_gclk   (settled_gclk)
+  );
+
+  always_ff @(posedge settled_gclk) begin
     if (!i_rst_n) begin
       settled_r <= '0;
     end else begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (settled_enable[e]) settled_r[e] <= settled_nxt[e];
-      end
+      settled_r <= settled_update;
     end
   end
 
@@ -591,16 +705,74 @@ module avc_xlate_track
   end
 
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_frontier
-    always_ff @(posedge i_clk) begin
+    logic gclk;
+    logic [VL_W-1:0] frontier;
+
+    avc_clock_gate #(
+        .FLOPS(VL_W)
+    ) u_frontier_gate (
+        .i_clk    (i_clk),
+        .i_enable (!i_rst_n || frontier_enable[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
       if (!i_rst_n) begin
-        frontier_r[e] <= '0;
-      end else if (frontier_enable[e]) begin
-        frontier_r[e] <= frontier_nxt[e];
+        frontier <= '0;
+      end else begin
+        frontier <= frontier_nxt[e];
       end
     end
 
+    assign frontier_r[e] = frontier;
+
     assign o_frontier[e] = frontier_r[e];
   end
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Error pulses, report and update valids, and the initialization valid
+  localparam int UNGATED_FLOPS = 3 + 2 * XLATE_PORTS;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned entry_total[NUM_ENTRIES];
+  int unsigned entry_enabled[NUM_ENTRIES];
+  int unsigned port_total[XLATE_PORTS];
+  int unsigned port_enabled[XLATE_PORTS];
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry_count
+    assign entry_total[e] = gen_range[e].u_range_gate.total_flops +
+        gen_bitmap[e].u_bitmap_gate.total_flops + gen_fault[e].u_fault_gate.total_flops +
+        gen_frontier[e].u_frontier_gate.total_flops;
+    assign entry_enabled[e] = gen_range[e].u_range_gate.enabled_flops +
+        gen_bitmap[e].u_bitmap_gate.enabled_flops + gen_fault[e].u_fault_gate.enabled_flops +
+        gen_frontier[e].u_frontier_gate.enabled_flops;
+  end
+
+  for (genvar p = 0; p < XLATE_PORTS; p++) begin : gen_port_count
+    assign port_total[p] = gen_report[p].u_report_gate.total_flops +
+        gen_report[p].u_cause_gate.total_flops + gen_update[p].u_update_gate.total_flops;
+    assign port_enabled[p] = gen_report[p].u_report_gate.enabled_flops +
+        gen_report[p].u_cause_gate.enabled_flops + gen_update[p].u_update_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops = UNGATED_FLOPS + u_init_gate.total_flops + u_cleared_gate.total_flops +
+        u_fault_valid_gate.total_flops + u_settled_gate.total_flops;
+    enabled_flops = UNGATED_FLOPS + u_init_gate.enabled_flops + u_cleared_gate.enabled_flops +
+        u_fault_valid_gate.enabled_flops + u_settled_gate.enabled_flops;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      total_flops += entry_total[e];
+      enabled_flops += entry_enabled[e];
+    end
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      total_flops += port_total[p];
+      enabled_flops += port_enabled[p];
+    end
+  end
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

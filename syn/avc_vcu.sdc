@@ -18,7 +18,9 @@ set output_hold_delay 0
 # Registered inputs and outputs
 # i_rst_n is a synchronous reset and is timed as data. It also reaches the
 # valid, grant and clock-enable outputs through one gate, because these must be
-# low in a reset cycle, so the output delays below cover it too.
+# low in a reset cycle, so the output delays below cover it too. The dispatch
+# payload reaches o_disp_ready through the FU and lane lookup of the clocks it
+# needs, and keeps the registered-port budget on both sides.
 set_input_delay -clock i_clk -max $outside_delay [all_inputs -no_clocks]
 set_input_delay -clock i_clk -min $input_hold_delay [all_inputs -no_clocks]
 set_output_delay -clock i_clk -max $outside_delay [all_outputs]
