@@ -1374,8 +1374,9 @@ class avc_dir_kill_dispatch_test extends avc_dir_trap_base;
     if (source == 2) begin
       env.scalar.branch(branch.stag);
       env.wait_dispatched(others.size() > 0 ? others[$] : branch);
+      // Leave the target room for its wake hint before the flush
       env.wait_cycles(3);
-      decision = env.cycle + 1;
+      decision = env.cycle + 1 + max2(env.knobs.wake_lead, 0);
       flush_tag = branch.stag;
       flush_at = decision;
     end else begin
@@ -1401,6 +1402,7 @@ class avc_dir_kill_dispatch_test extends avc_dir_trap_base;
       expect_survived(env, branch, what);
     end
     foreach (others[i]) expect_squashed(env, others[i], decision, what);
+    $display("cycle %0d: %s: decision %0d, target accepted in %0d", env.cycle, what, decision, target.disp_cycle);
 
     // Dispatched in or before X: killed and broadcast; after X: held off by the drain
     if (target.disp_cycle <= decision) begin
@@ -2103,14 +2105,18 @@ class avc_dir_drain_restart_test extends avc_dir_trap_base;
       void'(send(env, other));
     end
     env.wait_dispatched(list[$]);
+
+    // Queue the waiting instruction early, so that its wake hint has its clocks running by the window end
+    late = avc_instr::arith(FU_MAC, EEW_32, 8);
+    env.scalar.pause_until = env.cycle + 8 + gap;
+    void'(send(env, late));
     env.wait_cycles(8);
     first = env.cycle;
     env.scalar.flush(list[3].stag);
     env.wait_cycles(gap);
     env.scalar.flush(empty_second ? list[3].stag : list[1].stag);
-    late = avc_instr::arith(FU_MAC, EEW_32, 8);
-    void'(send(env, late));
     env.wait_dispatched(late);
+    env.scalar.pause_until = 0;
     env.wait_cycles(2);
     list.push_back(late);
     resolve_all(env, list);

@@ -175,8 +175,8 @@ class avc_env;
              scalar.queries_done);
     monitor.report();
     $display("stats: %s", model.trap_counts());
-    $display("stats: scalar branches %0d flushes %0d refetched %0d resumed %0d (past vl %0d), LSU fault plans %0d fault reports %0d junk %0d",
-             scalar.branches, scalar.flushes, scalar.refetched, scalar.resumed, scalar.resumed_past_vl,
+    $display("stats: scalar branches %0d flushes %0d refetched %0d resumed %0d (past vl %0d) wake hints %0d, LSU fault plans %0d fault reports %0d junk %0d",
+             scalar.branches, scalar.flushes, scalar.refetched, scalar.resumed, scalar.resumed_past_vl, scalar.hints_sent,
              lsu.fault_plans, lsu.fault_reports, lsu.junk_sent);
     if (model.release_wait_note != "")
       $display("stats: longest release wait for %s", model.release_wait_note);

@@ -64,6 +64,11 @@ class avc_knobs;
   int reset_cycles = 4;
   bit dispatch_after_reset = 1'b0;
 
+  // Wake hint this many cycles ahead of each dispatch, none when negative. Ten cycles cover a
+  // request that is falling when the hint arrives: the acknowledge must fall and rise again
+  // with the default delays before a timed dispatch finds its clocks running.
+  int wake_lead = 10;
+
   constraint c_scalar {
     disp_gap_pct inside {[0 : 60]};
     disp_gap_max inside {[1 : 6]};
@@ -89,7 +94,8 @@ class avc_knobs;
     lsu_fast dist {1'b0 := 3, 1'b1 := 1};
   }
 
-  constraint c_ce {ce_delay_max inside {[0 : 6]};}
+  // Short acknowledge delays unless a test sets longer ones
+  constraint c_ce {ce_delay_max inside {[0 : 2]};}
 
   constraint c_mix {
     weight_load inside {[1 : 10]};
@@ -107,11 +113,11 @@ class avc_knobs;
 
   function string describe();
     return $sformatf({"gap %0d%%/%0d resolve %0d%%/%0d query %0d%% fu wait %0d cpl %0d withdraw %0d%% hold %0d ",
-                      "lsu delay %0d port %0d%% fast %0d ce %0d mix %0d/%0d/%0d/%0d/%0d short %0d%% frac %0d%% ",
+                      "lsu delay %0d port %0d%% fast %0d ce %0d wake %0d mix %0d/%0d/%0d/%0d/%0d short %0d%% frac %0d%% ",
                       "vstart %0d%% seg %0d%% chain %0d%%"},
                      disp_gap_pct, disp_gap_max, resolve_pct, resolve_delay_max, query_pct, fu_wait_max,
                      fu_cpl_delay_max, fu_withdraw_pct, fu_hold_max, lsu_delay_max, lsu_port_pct,
-                     lsu_fast, ce_delay_max, weight_load, weight_store, weight_mac, weight_alu,
+                     lsu_fast, ce_delay_max, wake_lead, weight_load, weight_store, weight_mac, weight_alu,
                      weight_perm, short_vl_pct, frac_lmul_pct, vstart_pct, segment_pct, chain_pct);
   endfunction
 endclass

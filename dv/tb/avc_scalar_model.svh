@@ -18,6 +18,11 @@ class avc_scalar_model;
   int pause_until;
   bit force_dispatch;
 
+  // Wake hints, sent again when the hinted instruction slips past the lead
+  avc_instr hinted;
+  int hint_sent = -NEVER;
+  int hints_sent;
+
   // Resolution horizon
   bit resolve_auto = 1'b1;
   bit horizon_valid;
@@ -379,6 +384,7 @@ class avc_scalar_model;
       check_distance(horizon, "horizon");
     end
     if (in.disp_valid) check_distance(current.stag, "dispatch");
+    drive_wake(in);
 
     // Settled query once its older instruction is dispatched
     query_on = query_tags.size() > 0 && (query_owner[0] == null || query_owner[0].dispatched);
@@ -387,6 +393,24 @@ class avc_scalar_model;
     if (!query_on) query_presented = 0;
 
     drive_flush(in);
+  endfunction
+
+  // Hint the next instruction once it is due within the lead, as decode does
+  function void drive_wake(ref avc_in_t in);
+    avc_instr next;
+    int due;
+    if (knobs.wake_lead < 0 || stream.size() == 0) return;
+    next = stream[0];
+    if (current != null) due = 1;
+    else due = max2(gap_left, pause_until - cycle);
+    if (due > knobs.wake_lead) return;
+    if (next == hinted && cycle + due - hint_sent <= knobs.wake_lead) return;
+    in.wake_valid = 1'b1;
+    in.wake.op_class = next.op_class;
+    in.wake.lanes = avc_power_model::lanes_of(next.payload());
+    hinted = next;
+    hint_sent = cycle;
+    hints_sent++;
   endfunction
 
   // Hold a dispatch whose tag would reach too far past the oldest in flight; a decided entry

@@ -21,5 +21,6 @@ package avc_tb_pkg;
   `include "avc_directed_tests.svh"
   `include "avc_replay_tests.svh"
   `include "avc_commit_tests.svh"
+  `include "avc_power_tests.svh"
 
 endpackage

@@ -67,20 +67,52 @@ class avc_reset_midtraffic_test extends avc_test;
     env.wait_idle();
   endtask
 
-  // First cycle after each reset dispatches and is accepted
+  // The dispatch presented in the first cycle after each reset is the next one accepted
   bit was_reset;
   int first_cycle_dispatches;
+  int first_cycle_accepted;
+  bit waiting;
+  scalar_tag_t waiting_stag;
+  int waiting_since;
+  int longest_wait = -1;
+
+  // Acknowledge of a cut handshake falls, then the request rises and is acknowledged
+  function int wait_limit(avc_env env);
+    return 2 * int'(env.knobs.ce_delay_max) + 8;
+  endfunction
 
   virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    bit accepted;
     if (in.rst_n !== 1'b1) begin
       was_reset = 1'b1;
+      waiting = 1'b0;
       return;
     end
     if (was_reset && in.disp_valid === 1'b1) begin
       first_cycle_dispatches++;
-      env.sb.check(out.disp_ready === 1'b1, "dispatch refused in the first cycle after reset");
+      waiting = 1'b1;
+      waiting_stag = in.disp.stag;
+      waiting_since = env.cycle;
     end
     was_reset = 1'b0;
+    if (!waiting) return;
+
+    // Accepted once its clocks run, and nothing overtakes it
+    accepted = in.disp_valid === 1'b1 && out.disp_ready === 1'b1;
+    if (accepted) begin
+      waiting = 1'b0;
+      if (in.disp.stag != waiting_stag) begin
+        env.sb.fail($sformatf("dispatch stag %0d accepted before stag %0d, presented in the first cycle after reset %0d",
+                              in.disp.stag, waiting_stag, waiting_since));
+        return;
+      end
+      first_cycle_accepted++;
+      longest_wait = max2(longest_wait, env.cycle - waiting_since);
+    end else if (env.cycle - waiting_since == wait_limit(env)) begin
+      env.sb.fail($sformatf("dispatch presented in the first cycle after reset %0d not accepted after %0d cycles, %s",
+                            waiting_since, wait_limit(env),
+                            env.model.power.clock_text(in, out)));
+    end
   endfunction
 
   virtual function void final_check(avc_env env);
@@ -88,6 +120,11 @@ class avc_reset_midtraffic_test extends avc_test;
     env.sb.check(first_cycle_dispatches >= env.sb.resets,
                  $sformatf("only %0d of %0d resets were followed by a dispatch in their first cycle",
                            first_cycle_dispatches, env.sb.resets + 1));
+    env.sb.check(first_cycle_accepted == first_cycle_dispatches,
+                 $sformatf("%0d of %0d dispatches presented in the first cycle after reset were accepted",
+                           first_cycle_accepted, first_cycle_dispatches));
+    $display("figure: %0d dispatches presented in the first cycle after reset, longest wait for clocks %0d cycles, limit %0d",
+             first_cycle_dispatches, longest_wait, wait_limit(env));
   endfunction
 endclass
 

@@ -94,6 +94,247 @@ class avc_trap_entry extends avc_entry;
   endfunction
 endclass
 
+// Clock-enable handshakes and the clocks a dispatch waits for
+class avc_power_model;
+  localparam int CHANNELS = NUM_FUS + NUM_LANES;
+  localparam int CE_HOLD_OFF = 16;
+
+  avc_ref_model model;
+  avc_scoreboard sb;
+
+  // Pins of the previous cycle
+  bit have_prev;
+  logic [CHANNELS-1:0] prev_req;
+  logic [CHANNELS-1:0] prev_ack;
+
+  // Last cycle with a need. The narrow reading counts entries, a dispatch that waits for
+  // its clocks and wake hints for 16 cycles; it bounds the fall. The wide reading adds
+  // every presented dispatch, kept like a hint, and one more hint cycle; it bounds the rise
+  // and the hold.
+  int last_need[CHANNELS];
+  int last_loose[CHANNELS];
+  int hint_until[CHANNELS];
+  int loose_until[CHANNELS];
+  int hint_cycle[CHANNELS];
+  string need_source[CHANNELS];
+
+  // Acknowledge not seen low since the last reset
+  bit after_reset[CHANNELS];
+  bit hold_reported[CHANNELS];
+
+  // Counts for the tests
+  int rises[CHANNELS];
+  int falls[CHANNELS];
+  int last_rise[CHANNELS];
+  int last_fall[CHANNELS];
+  int running_cycles[CHANNELS];
+  int clock_waits;
+  int hints;
+  int illegal_acks;
+
+  function new(avc_ref_model model);
+    this.model = model;
+    sb = model.sb;
+    foreach (last_rise[ch]) begin
+      last_rise[ch] = -NEVER;
+      last_fall[ch] = -NEVER;
+    end
+    forget_needs();
+  endfunction
+
+  function void forget_needs();
+    foreach (last_need[ch]) begin
+      last_need[ch] = -NEVER;
+      last_loose[ch] = -NEVER;
+      hint_until[ch] = -NEVER;
+      loose_until[ch] = -NEVER;
+      hint_cycle[ch] = -NEVER;
+      need_source[ch] = "";
+      hold_reported[ch] = 1'b0;
+    end
+  endfunction
+
+  static function string channel_name(int channel);
+    op_class_e op_class;
+    if (channel >= NUM_FUS) return $sformatf("o_lane_ce_req[%0d]", channel - NUM_FUS);
+    op_class = op_class_e'(channel);
+    return $sformatf("o_fu_ce_req[%0d] (%s)", channel, op_class.name());
+  endfunction
+
+  static function string cycle_text(int cycle);
+    return cycle == -NEVER ? "none since reset" : $sformatf("%0d", cycle);
+  endfunction
+
+  // Lanes of the destination, the widest source and the index at evl
+  static function logic [NUM_LANES-1:0] lanes_of(dispatch_t d);
+    logic [NUM_LANES-1:0] lanes;
+    int widest;
+    int bits;
+    int count;
+    widest = max2(max2(int'(d.eew), int'(d.src_eew)), int'(d.idx_eew));
+    bits = int'(d.evl) * (8 << widest);
+    count = min2(NUM_LANES, (bits + LANE_BITS - 1) / LANE_BITS);
+    lanes = '0;
+    for (int l = 0; l < count; l++) lanes[l] = 1'b1;
+    if (d.op_class == FU_PERM) lanes = '1;
+    if (d.group_mode == GRP_SCALAR) lanes[0] = 1'b1;
+    return lanes;
+  endfunction
+
+  static function logic [CHANNELS-1:0] channels_of(op_class_e op_class, logic [NUM_LANES-1:0] lanes);
+    logic [CHANNELS-1:0] mask;
+    mask = '0;
+    if (int'(op_class) < NUM_FUS) mask[int'(op_class)] = 1'b1;
+    mask[CHANNELS-1:NUM_FUS] = lanes;
+    return mask;
+  endfunction
+
+  static function logic [CHANNELS-1:0] clocks_of(dispatch_t d);
+    return channels_of(d.op_class, lanes_of(d));
+  endfunction
+
+  // Only payloads that name an FU and a group mode have clocks
+  static function bit payload_known(dispatch_t d);
+    if ($isunknown({d.op_class, d.eew, d.src_eew, d.idx_eew, d.evl, d.group_mode})) return 1'b0;
+    return int'(d.op_class) < NUM_FUS && d.group_mode != 2'd3;
+  endfunction
+
+  static function logic [CHANNELS-1:0] running(avc_in_t in, avc_out_t out);
+    logic [CHANNELS-1:0] req;
+    logic [CHANNELS-1:0] ack;
+    logic [CHANNELS-1:0] both;
+    req = {out.lane_ce_req, out.fu_ce_req};
+    ack = {in.lane_ce_ack, in.fu_ce_ack};
+    for (int ch = 0; ch < CHANNELS; ch++) both[ch] = req[ch] === 1'b1 && ack[ch] === 1'b1;
+    return both;
+  endfunction
+
+  function bit clocks_ready(avc_in_t in, avc_out_t out);
+    return (clocks_of(in.disp) & ~running(in, out)) == '0;
+  endfunction
+
+  function string clock_text(avc_in_t in, avc_out_t out);
+    return $sformatf("clocks needed %b running %b (lanes, FUs)", clocks_of(in.disp), running(in, out));
+  endfunction
+
+  // Reset cycle: requests are low and every need is forgotten
+  function void reset_cycle(int cycle, avc_in_t in, avc_out_t out);
+    prev_req = {out.lane_ce_req, out.fu_ce_req};
+    prev_ack = {in.lane_ce_ack, in.fu_ce_ack};
+    have_prev = 1'b1;
+    forget_needs();
+    for (int ch = 0; ch < CHANNELS; ch++) after_reset[ch] = prev_ack[ch] !== 1'b0;
+  endfunction
+
+  // Handshake rules, rise and fall against the needs so far, then this cycle's needs
+  function void step(int cycle, avc_in_t in, avc_out_t out, avc_entry entries[$]);
+    logic [CHANNELS-1:0] req;
+    logic [CHANNELS-1:0] ack;
+    logic [CHANNELS-1:0] run;
+    logic [CHANNELS-1:0] strict;
+    logic [CHANNELS-1:0] loose;
+    logic [CHANNELS-1:0] clocks;
+    req = {out.lane_ce_req, out.fu_ce_req};
+    ack = {in.lane_ce_ack, in.fu_ce_ack};
+    run = running(in, out);
+    if ($isunknown(req)) sb.fail($sformatf("clock-enable requests %b (lanes, FUs)", req));
+    if (have_prev) check_channels(cycle, req, ack);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (run[ch]) running_cycles[ch]++;
+      if (ack[ch] === 1'b0) after_reset[ch] = 1'b0;
+    end
+
+    // Needs of this cycle
+    strict = '0;
+    foreach (entries[i]) strict |= clocks_of(entries[i].disp);
+    for (int ch = 0; ch < CHANNELS; ch++) if (strict[ch]) need_source[ch] = "an entry";
+    loose = strict;
+    if (in.disp_valid === 1'b1 && payload_known(in.disp)) begin
+      clocks = clocks_of(in.disp);
+      loose |= clocks;
+      if ((clocks & ~run) != '0) begin
+        for (int ch = 0; ch < CHANNELS; ch++)
+          if (clocks[ch] && !strict[ch]) need_source[ch] = "a dispatch waiting for its clocks";
+        strict |= clocks;
+      end
+      for (int ch = 0; ch < CHANNELS; ch++)
+        if (clocks[ch]) loose_until[ch] = max2(loose_until[ch], cycle + CE_HOLD_OFF);
+    end
+    if (in.wake_valid === 1'b1) begin
+      hints++;
+      clocks = channels_of(in.wake.op_class, in.wake.lanes);
+      for (int ch = 0; ch < CHANNELS; ch++)
+        if (clocks[ch]) begin
+          hint_until[ch] = max2(hint_until[ch], cycle + CE_HOLD_OFF - 1);
+          loose_until[ch] = max2(loose_until[ch], cycle + CE_HOLD_OFF);
+          hint_cycle[ch] = cycle;
+        end
+    end
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (!strict[ch] && hint_until[ch] >= cycle)
+        need_source[ch] = $sformatf("the wake hint of cycle %0d", hint_cycle[ch]);
+      if (strict[ch] || hint_until[ch] >= cycle) last_need[ch] = cycle;
+      if (loose[ch] || loose_until[ch] >= cycle || last_need[ch] == cycle) last_loose[ch] = cycle;
+    end
+    prev_req = req;
+    prev_ack = ack;
+    have_prev = 1'b1;
+  endfunction
+
+  function void check_channels(int cycle, logic [CHANNELS-1:0] req, logic [CHANNELS-1:0] ack);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      string name = channel_name(ch);
+
+      // Acknowledge moves only after its request has moved
+      if (ack[ch] !== prev_ack[ch]) begin
+        if (ack[ch] === 1'b1 && prev_req[ch] !== 1'b1) begin
+          illegal_acks++;
+          model.illegal(ERR_CE_HANDSHAKE, cycle, {name, ": acknowledge rose while the request was low"});
+        end else if (ack[ch] === 1'b0 && prev_req[ch] !== 1'b0) begin
+          illegal_acks++;
+          model.illegal(ERR_CE_HANDSHAKE, cycle, {name, ": acknowledge fell while the request was high"});
+        end
+      end
+
+      // Request rules
+      if (prev_req[ch] === 1'b0 && req[ch] === 1'b1) begin
+        rises[ch]++;
+        last_rise[ch] = cycle;
+        if (prev_ack[ch] !== 1'b0)
+          sb.fail({name, after_reset[ch] ? " rose after reset before its acknowledge fell" :
+                   " rose while its acknowledge was high"});
+        else if (last_loose[ch] < cycle - CE_HOLD_OFF)
+          sb.fail($sformatf("%s rose with no need in the last %0d cycles (last need %s)", name, CE_HOLD_OFF,
+                            cycle_text(last_loose[ch])));
+      end else if (prev_req[ch] === 1'b1 && req[ch] === 1'b0) begin
+        falls[ch]++;
+        last_fall[ch] = cycle;
+        hold_reported[ch] = 1'b0;
+        if (prev_ack[ch] !== 1'b1)
+          sb.fail({name, " fell while its acknowledge was low"});
+        else if (last_need[ch] >= cycle - CE_HOLD_OFF)
+          sb.fail($sformatf("%s fell %0d cycles after its last need in %0d (%s), hold-off %0d", name,
+                            cycle - last_need[ch], last_need[ch], need_source[ch], CE_HOLD_OFF));
+      end else if (req[ch] === 1'b0) begin
+        if (prev_ack[ch] === 1'b0 && last_need[ch] == cycle - 1)
+          sb.fail($sformatf("%s still low in the cycle after a need", name));
+      end else if (prev_ack[ch] === 1'b1 && last_loose[ch] < cycle - CE_HOLD_OFF && !hold_reported[ch]) begin
+        hold_reported[ch] = 1'b1;
+        sb.fail($sformatf("%s still high with no need in the last %0d cycles (last need %s)", name,
+                          CE_HOLD_OFF, cycle_text(last_loose[ch])));
+      end
+    end
+  endfunction
+
+  function string summary();
+    string text = "";
+    for (int ch = 0; ch < CHANNELS; ch++)
+      text = {text, $sformatf(" %0d/%0d", rises[ch], running_cycles[ch])};
+    return $sformatf("clock-enable rises/running cycles (FUs, lanes)%s, dispatch clock waits %0d, hints %0d, illegal acknowledges %0d",
+                     text, clock_waits, hints, illegal_acks);
+  endfunction
+endclass
+
 class avc_trap_model extends avc_ref_model;
   avc_event_rec events[$];
   avc_kill_rec kills[$];
@@ -123,8 +364,12 @@ class avc_trap_model extends avc_ref_model;
   bit flush_ok;
   scalar_tag_t flush_tag;
 
+  // Clock-enable requests and the dispatch clock condition
+  avc_power_model power;
+
   function new(avc_scoreboard sb);
     super.new(sb);
+    power = new(this);
   endfunction
 
   function avc_trap_entry at(int index);
@@ -168,6 +413,7 @@ class avc_trap_model extends avc_ref_model;
     if (in.rst_n !== 1'b1) begin
       sb.cycle = cycle;
       check_reset(cycle, out);
+      power.reset_cycle(cycle, in, out);
       clear_trap_state();
       return;
     end
@@ -197,6 +443,7 @@ class avc_trap_model extends avc_ref_model;
     expect_settled(cycle, in, out);
     check_chain(cycle, out);
     if (!cut) check_ready(cycle, in, out, next);
+    power.step(cycle, in, out, table_q);
     check_grants(cycle, in, out);
     check_answers(cycle, out);
     check_release(cycle, out);
@@ -215,7 +462,7 @@ class avc_trap_model extends avc_ref_model;
     track_reserved(cycle);
   endfunction
 
-  // Levels that stay fixed until interrupts and power control are built
+  // Error status, and the interrupt accept that stays low until interrupts are built
   function void check_outputs(int cycle, avc_out_t out);
     logic [ERR_W-1:0] allowed;
     allowed = expect_err_bits & err_predicted;
@@ -226,22 +473,31 @@ class avc_trap_model extends avc_ref_model;
         sb.fail($sformatf("o_err_status bit %0d not set after the illegal input in cycle %0d", b,
                           err_cycle[b]));
     sb.check(out.irq_accept_valid === 1'b0, "o_irq_accept_valid high");
-    sb.check(out.fu_ce_req === '1, $sformatf("o_fu_ce_req %b, expected all high", out.fu_ce_req));
-    sb.check(out.lane_ce_req === '1, $sformatf("o_lane_ce_req %b, expected all high",
-                                               out.lane_ce_req));
   endfunction
 
-  // Ready when a slot is free or the retiring entry frees one, and no drain window is open
+  // Ready when a slot is free or the retiring entry frees one, no drain window is open and
+  // the clocks of the presented payload run, whether or not it is valid
   function void check_ready(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
+    bit room;
+    bit clocks;
     bit expected;
-    expected = !in_window(cycle) && (table_q.size() < NUM_ENTRIES || next.ret_valid === 1'b1);
+    room = !in_window(cycle) && (table_q.size() < NUM_ENTRIES || next.ret_valid === 1'b1);
+    clocks = power.clocks_ready(in, out);
+    expected = room && clocks;
     if (table_q.size() == NUM_ENTRIES) begin
       full_cycles++;
       if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1) dispatch_on_retire++;
     end
-    if (out.disp_ready !== expected)
-      sb.fail($sformatf("o_disp_ready %b with %0d entries, record next cycle %b, drain window to %0d",
-                        out.disp_ready, table_q.size(), next.ret_valid, drain_end));
+    if (in.disp_valid === 1'b1 && room && !clocks) power.clock_waits++;
+
+    // A junk payload that names no FU has no clocks to compare
+    if (room && !avc_power_model::payload_known(in.disp)) begin
+      if (out.disp_ready === 1'bx || out.disp_ready === 1'bz) sb.fail("o_disp_ready unknown");
+    end else if (out.disp_ready !== expected) begin
+      sb.fail($sformatf("o_disp_ready %b with %0d entries, record next cycle %b, drain window to %0d, %s %s",
+                        out.disp_ready, table_q.size(), next.ret_valid, drain_end,
+                        in.disp_valid === 1'b1 ? "presented" : "idle payload", power.clock_text(in, out)));
+    end
     if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1 && out.disp_tag !== vcu_tag_t'(next_tag))
       sb.fail($sformatf("o_disp_tag %0d, expected %0d", out.disp_tag, next_tag));
   endfunction
