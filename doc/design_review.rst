@@ -59,7 +59,7 @@ Plan review
      - High
      - The lane mask covers evl times the widest of destination, source and
        index EEW. Permute-class entries use every lane.
-     - Lane mask decoded at dispatch; the power test is not built yet
+     - ``power_lanes``
    * - R6
      - A load resumed with vstart = 10 and vl = 8 gets no reports, its
        frontier stays at 10, it never clears, and every younger grant waits.
@@ -107,7 +107,7 @@ Plan review
        flops enabled at idle.
      - Medium
      - Derived per-entry and port registers are enabled only on change.
-     - Not measured yet (idle test)
+     - ``power_idle``
 
 Second review
 -------------

@@ -22,12 +22,14 @@ resolved, the resolution horizon and the answer horizon are forgotten, every
 sticky error bit is low, and every clock-enable handshake is idle. During a reset
 cycle no port accepts a transfer and every valid, grant, request and accept
 output is low, whatever the inputs. The first cycle in which ``i_rst_n`` is
-high is an ordinary cycle with an empty table: ``o_disp_ready`` can be high and
-a dispatch in that cycle is accepted. The first instruction after reset gets
-VCU tag 0 and later ones take consecutive tags, wrapping at ``NUM_ENTRIES``,
-except that a kill rolls the next tag back to the oldest killed one. Storage that is written only at dispatch
-(entry fields, bitmaps, flags) is not reset and is never read before it is
-written.
+high is an ordinary cycle with an empty table. Every port accepts transfers in
+it. A dispatch presented in it raises the clock-enable requests it needs and
+is accepted once its clocks run (see "Clock-enable requests"), because every
+request is low in a reset cycle. The first instruction after reset gets VCU
+tag 0 and later ones take consecutive tags, wrapping at ``NUM_ENTRIES``,
+except that a kill rolls the next tag back to the oldest killed one. Storage
+that is written only at dispatch (entry fields, bitmaps, flags) is not reset
+and is never read before it is written.
 
 Inputs from the other side must still obey their own rules across a reset: any
 instruction dispatched before the reset is gone, and reports, requests and
@@ -811,13 +813,59 @@ flush never removes a resolved entry: a flush that would kill a resolved entry
 is a protocol error (``ERR_FLUSH_RESOLVED``) and is ignored whole. A flush that
 kills nothing has no effect and opens no drain window.
 
-Interrupts and power
---------------------
+Clock-enable requests
+---------------------
 
-Interrupts and the clock-enable handshake are specified with their logic.
-Until then the block never accepts an interrupt, and holds every clock-enable
-request high from the first cycle after reset. The rules below are fixed
-already, because the units built now must leave room for them.
+The block asks the clock-gate controller to run each FU and each lane only
+while it is needed. Each of the five FUs and each of the four lanes has its own
+request and acknowledge, with a four-phase handshake:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - May rise
+     - May fall
+   * - ``o_fu_ce_req[f]``, ``o_lane_ce_req[l]``
+     - Only while its acknowledge is low
+     - Only while its acknowledge is high
+   * - ``i_fu_ce_ack[f]``, ``i_lane_ce_ack[l]``
+     - Only while its request is high
+     - Only while its request is low
+
+An acknowledge that moves against these rules is a protocol error
+(``ERR_CE_HANDSHAKE``). The block ignores it and the request keeps its own
+rules. A unit or lane is running while both its request and its acknowledge
+are high.
+
+A unit or lane is needed while any valid entry uses it (the reserved entry
+included), while a dispatch waits for it, or for ``CE_HOLD_OFF`` = 16 cycles
+after a wake hint that names it. An entry uses the FU of its op class and the
+lanes of its lane mask. ``i_wake`` names an op class and a lane mask at least
+one cycle ahead of the dispatch, so that the clock can be running when the
+instruction arrives. The request rises in the cycle after the need appears
+(when its acknowledge is low), stays high while the need lasts, and falls
+``CE_HOLD_OFF`` cycles after the need ends unless it is needed again
+meanwhile. Every request is therefore low at most 17 cycles after the last
+entry that used it retires, and after 32 idle cycles every request is low.
+
+Dispatch waits for the clocks it needs. ``o_disp_ready`` is high only when the
+FU of the presented instruction and every lane of its lane mask are running,
+on top of the conditions under "Dispatch". ``o_disp_ready`` therefore depends
+on the payload of ``i_disp`` but still never on ``i_disp_valid``. A presented
+instruction whose clocks are not running raises their requests as a wake hint
+would.
+
+In a reset cycle every request is low. A handshake that was under way at the
+reset finishes on the controller's side: the acknowledge falls after the
+reset, and the request does not rise again until it has.
+
+Interrupts
+----------
+
+Interrupts are specified with their logic. Until then the block never accepts
+an interrupt. The rules below are fixed already, because the units built now
+must leave room for them.
 
 Interrupt point
 ~~~~~~~~~~~~~~~
@@ -963,6 +1011,11 @@ combinational in the cycle named; every other output is a register.
      - flag merge
      - retire
      - Comb: accrued flags of the head over its groups below the stop point
+   * - ``fu_running[NUM_FUS]``, ``lane_running[NUM_LANES]``
+     - power control
+     - intake
+     - The clock-enable request and acknowledge of the FU or lane are both
+       high
    * - ``error`` pulses
      - each unit
      - top

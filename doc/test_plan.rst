@@ -64,11 +64,36 @@ Top-level tests
        empty-table latency printed by the test, a second decided trap waiting
        at the head, and grants held behind the reserved entry
    * - Protocol errors
-     - ``dir_protocol_errors``
-     - Every sticky error bit, with the other entries unaffected
+     - ``dir_protocol_errors``, ``dir_segment_range``
+     - Every sticky error bit, with the other entries unaffected, and segment
+       accesses past group 7
+   * - Flags and retirement
+     - ``dir_settled_age``, ``dir_retire_corners``
+     - The settled query against older and younger flag producers, and retire
+       records for every outcome, vl = 0 and slot reuse on retirement
+   * - Commit stalls
+     - ``commit_stall``
+     - Write-grant waits and retire backpressure on a mix whose translations
+       answer within three cycles, printed by the test
+   * - Model counterexamples
+     - ``dir_model_stop_grant``, ``dir_model_horizon_pullback``,
+       ``dir_model_report_above_fault``, ``dir_model_store_order``,
+       ``dir_model_withdraw``
+     - One test for each counterexample that the Murphi models found
+   * - Clock enables
+     - ``power_idle``, ``power_wake``, ``power_lanes``, ``power_reset``,
+       ``power_errors``
+     - Every request low and the enabled-flop figure after 32 idle cycles,
+       wake-hint timing, lanes for narrowing, gather and indexed instructions
+       at short vl after idle, reset in mid-handshake, and illegal
+       acknowledges
 
 The translation tracker has a bench of its own, ``tb_xlate_track``, with its
 own model of the element bitmaps, the frontier and the fault record.
+
+``make replay`` runs bare-metal RVV programs under QEMU and replays their
+logged instruction streams and fault points into the block, which must match
+the logged vstart, vl, fflags and vxsat.
 
 Planned tests
 -------------
@@ -98,10 +123,3 @@ against the rules already fixed in the interface specification.
        translated load, behind a stream of resolved vfmaccs, with an empty
        table, together with a trap and with a flush
      - Accept within 12 cycles behind arithmetic, the older event wins
-   * - Idle after traffic
-     - Every clock-enable request low after 32 idle cycles, at most 5% of
-       the flops enabled
-   * - Narrowing, gather and indexed instructions at short vl after idle
-     - Every lane that a source or index uses is awake before dispatch
-   * - Commit-stall mix with translations answered within three cycles
-     - Commit-caused stalls under 2% of FU busy cycles

@@ -77,6 +77,11 @@ each step are listed in `tools/README.rst`.
 - Accrued flags per group, the settled query, and in-order retirement at one a
   cycle with the complete, trapped and trimmed outcomes. A slot retiring in a
   cycle counts as free for dispatch in that cycle.
+- Clock-enable requests for the five FUs and four lanes, each with a
+  four-phase handshake, raised by wake hints, by entries that use them and by
+  a waiting dispatch, and dropped 16 cycles after the last need. Dispatch waits
+  for the clocks it needs. Nearly every register sits behind a clock gate that
+  is off at idle.
 - Sticky protocol error status.
 - A cross-check replay: bare-metal RVV programs run under QEMU, and their logs
   are replayed into the block, which must match the logged vstart, vl, fflags
@@ -108,7 +113,6 @@ These ports are in place with their final types but their logic is not built.
 | Ports | Held at |
 | --- | --- |
 | `i_irq_pending`, `o_irq_accept_valid`, `o_irq_accept` | ignored, low |
-| `i_wake_valid`, `i_wake`, `o_fu_ce_req`, `i_fu_ce_ack`, `o_lane_ce_req`, `i_lane_ce_ack` | requests high from the first cycle after reset, acknowledges ignored |
 
 ## Measured results
 
@@ -119,9 +123,10 @@ These ports are in place with their final types but their logic is not built.
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.19% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +11.4 ps | `make synth` |
-| Area before placement | none | 7,475 um2 | `make synth` |
-| Flops, and those behind clock gates | none | 8,517 and 7,636 | `make synth` |
+| Flops enabled after 32 idle cycles, every request low | at most 5% | 166 of 8,953 (1.85%) | `make test TESTS=tb:power_idle` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +22.7 ps | `make synth` |
+| Area before placement | none | 7,572 um2 | `make synth` |
+| Flops, and those behind clock gates | none | 8,639 and 8,473 | `make synth` |
 | Mutants killed or proved equivalent | every row but two waived | 32 rows: 29 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The synthesis figures come from the synthesis tool's own estimate of the
@@ -129,11 +134,16 @@ layout, with ideal clocks. Place and route has not been run.
 
 ## Known issues
 
-- No interrupt or clock-enable logic yet (see above).
-- 881 of the 8,517 flops (10.3%) sit on the ungated clock, according to
-  `make synth`. The requirement allows at most 5% of the flops enabled after 32
-  idle cycles. The idle test that measures it comes with the power unit, and
-  some of these flops will have to move behind enables.
+- No interrupt logic yet (see above).
+- The idle test counts flops from the `FLOPS` parameter of every clock-gate
+  instance and from a count of ungated flops declared in each unit. These were
+  compared with the synthesized netlist once, by a script that is not part of
+  the project, and matched, except that the op table's entry gates declare 72
+  flops where synthesis keeps 52 or 53, so the count errs high. No make target
+  repeats that comparison.
+- The dispatch payload now reaches `o_disp_ready` combinationally, through the
+  lookup of the clocks that the instruction needs. This is a second path
+  through the block beside the write grant.
 - Formal proofs and the coverage goal are not built yet.
 - QEMU raised no access fault for two PMP guards that covered a single
   element inside an access (`vle32.v` at element 5, `vle16ff.v` at element 12),
@@ -143,5 +153,6 @@ layout, with ideal clocks. Place and route has not been run.
 - The replay checks that the block merges flags and stops at faults as the
   logs say. The FU models report the logged flags, so the arithmetic that sets
   them is not checked.
-- The setup slack before placement is 11.4 ps, which leaves little margin for
-  the layout.
+- The setup slack before placement is 22.7 ps, and unrelated one-line
+  changes moved it by up to 60 ps while the power work was built, so the
+  margin for the layout is thin.
