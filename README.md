@@ -118,16 +118,16 @@ These ports are in place with their final types but their logic is not built.
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests | all pass | 74 of 74 | `make test` |
+| Tests | all pass | 96 of 96 | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
-| Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.19% at most over three seeds | `make test TESTS=tb:commit_stall` |
+| Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.57% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 166 of 8,953 (1.85%) | `make test TESTS=tb:power_idle` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +22.7 ps | `make synth` |
 | Area before placement | none | 7,572 um2 | `make synth` |
 | Flops, and those behind clock gates | none | 8,639 and 8,473 | `make synth` |
-| Mutants killed or proved equivalent | every row but two waived | 32 rows: 29 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | every row but at most two waived | 36 rows: 33 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The synthesis figures come from the synthesis tool's own estimate of the
 layout, with ideal clocks. Place and route has not been run.
