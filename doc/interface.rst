@@ -72,9 +72,10 @@ Parameters and sizes
      - 7
      - Scalar reorder-buffer tag, with its wrap bit
 
-The formal proofs build every unit with 4 entries and 8 elements
-(``NUM_ENTRIES = 4``, ``VLEN = 32``, ``MAX_GROUPS = 2``). Struct fields keep
-their full widths in that build and the unused upper bits are zero.
+Every unit also builds with 4 entries and 8 elements (``NUM_ENTRIES = 4``,
+``VLEN = 32``, ``MAX_GROUPS = 2``), the size meant for formal proofs. Struct
+fields keep their full widths in that build and the unused upper bits are
+zero.
 
 Scalar tags
 ~~~~~~~~~~~
