@@ -127,6 +127,7 @@ These ports are in place with their final types but their logic is not built.
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +22.7 ps | `make synth` |
 | Area before placement | none | 7,572 um2 | `make synth` |
 | Flops, and those behind clock gates | none | 8,639 and 8,473 | `make synth` |
+| RTL line and branch coverage over every test | 90% | 99.6% of lines, 99.3% of branches | `make coverage` |
 | Mutants killed or proved equivalent | every row but at most two waived | 36 rows: 33 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The synthesis figures come from the synthesis tool's own estimate of the
@@ -144,7 +145,9 @@ layout, with ideal clocks. Place and route has not been run.
 - The dispatch payload now reaches `o_disp_ready` combinationally, through the
   lookup of the clocks that the instruction needs. This is a second path
   through the block beside the write grant.
-- Formal proofs and the coverage goal are not built yet.
+- Formal proofs are not built yet, and the test plan has no cover points
+  yet, so `make coverage` scores lines and branches alone. Coverage is not
+  part of CI yet.
 - QEMU raised no access fault for two PMP guards that covered a single
   element inside an access (`vle32.v` at element 5, `vle16ff.v` at element 12),
   and loaded straight through. It appears to check only the ends of an access.
