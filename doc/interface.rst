@@ -779,7 +779,7 @@ retires before any table entry, at most one entry retiring a cycle.
 Kills and the drain window
 --------------------------
 
-Two sources request a kill, and each names a suffix of the table in age order:
+Three sources request a kill, and each names a suffix of the table in age order:
 
 .. list-table::
    :header-rows: 1
@@ -790,6 +790,9 @@ Two sources request a kill, and each names a suffix of the table in age order:
      - Every entry younger than M
    * - Scalar flush with tag T
      - Every entry whose scalar tag is younger than T
+   * - Interrupt accept at point P
+     - Every entry younger than P, or the head and every younger entry
+       when no entry has written (see "Interrupts")
 
 A kill decided in cycle X applies to the state at the end of X, and includes an
 instruction dispatched in cycle X when it falls inside the killed suffix. Two
@@ -864,47 +867,120 @@ reset, and the request does not rise again until it has.
 Interrupts
 ----------
 
-Interrupts are specified with their logic. Until then the block never accepts
-an interrupt. The rules below are fixed already, because the units built now
-must leave room for them.
+The scalar core raises ``i_irq_pending`` when an interrupt waits and its
+commit point is blocked on a vector instruction. It holds the level high until
+it sees ``o_irq_accept_valid``, which pulses for one cycle with the point at
+which the scalar core takes the interrupt. Lowering the level earlier does not
+cancel a request under way. The block picks the point so that every entry
+older than it completes, the entry at the point writes only below its stop,
+and every younger entry is killed. An instruction with ``no_stop`` is never
+stopped mid-instruction.
+
+Request, hold and accept
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block is armed after reset and in every cycle that follows a cycle in
+which ``i_irq_pending`` is low. A cycle T starts a request when
+``i_irq_pending`` is high, the block is armed, no request is under way and no
+trap or trim event is outstanding in T. An event is outstanding from its
+decision cycle (the cycle before it is on ``o_ans_event``) up to and including
+the cycle in which its entry retires (the cycle before its retire record) or
+is killed (the cycle before the broadcast that names it).
+
+Cycles T + 1 and T + 2 are the hold cycles and T + 3 is the accept cycle, in
+which ``o_irq_accept_valid`` is high. In all three cycles:
+
+- no write request is granted and no release update is sent,
+- no entry retires and ``o_disp_ready`` is low,
+- no trap or trim is decided.
+
+Completion and translation reports, resolution, cannot-trap answers and
+flushes go on as usual. A flush in T + 1 or T + 2 that kills at least one
+entry cancels the request at the end of that cycle, and the next cycle can
+start a new one. A flush in the accept cycle is merged with the interrupt kill
+(the older kill point wins) and the accept still goes out. The latency
+budgets of the other sections are stretched by these three cycles when they
+overlap them.
+
+The budget from a request to its accept is therefore 3 cycles whenever no
+trap or trim event is outstanding, behind every kind of instruction,
+reductions and memory accesses included. A request that meets an outstanding
+event waits for its entry to retire, because the trap is older than any point
+the block could choose.
 
 Interrupt point
 ~~~~~~~~~~~~~~~
 
-When ``i_irq_pending`` is registered high, the block holds every write grant
-and store release for one cycle and then chooses Y, the youngest entry with a
-granted group or a released store element.
+The point is chosen from the entries valid in T + 1, with the groups granted
+up to T and the release limits of that cycle. An entry has written when it is
+not a store and has a granted group, or when it is a store whose release
+limit is above its vstart. Data handed to the store buffer does not count,
+because it changes no architectural state. Y is the youngest entry that has
+written.
+
+An entry can stop mid-instruction when it is a load or a store, or when it
+is arithmetic with ``no_stop`` low and more than one element group in its
+range. Its stop S is the first element of the element group after the highest
+element group with a granted group (any field of a segment access), or for a
+store its release limit. A group below the highest granted one that is not
+granted yet still counts as below S.
 
 .. list-table::
    :header-rows: 1
 
-   * - Y
-     - Accept
-   * - Arithmetic with more than one group and ``no_stop`` low, with groups
-       still to grant
-     - At Y, with vstart S, the first element of the group after Y's highest
-       granted group
-   * - Load or store with elements still to grant or release
-     - At Y, with vstart S, the first element past its granted groups (a store
-       uses its release limit). When Y has a decided trap or trim at element
-       f, S is capped at f and Y counts as having work left.
-   * - Any other Y (including every ``no_stop`` entry)
-     - After Y: ``o_irq_accept`` carries Y's scalar tag with ``after`` high and
-       vstart 0, and every entry younger than Y is killed
-   * - No entry has written
-     - At the head, with the head's own vstart
+   * - Case
+     - ``o_irq_accept``
+     - Killed in the accept cycle
+   * - Y can stop and S < evl
+     - ``stag`` of Y, ``after`` low, ``vstart`` S
+     - Every entry younger than Y
+   * - Any other written Y, every ``no_stop`` entry included
+     - ``stag`` of Y, ``after`` high, ``vstart`` 0
+     - Every entry younger than Y
+   * - No entry has written and the table is not empty
+     - ``stag`` and ``vstart`` of the head, ``after`` low
+     - The head and every younger entry
+   * - The table is empty
+     - ``idle`` high, ``stag`` and ``vstart`` 0
+     - Nothing
+
+The kill follows the rules under "Kills and the drain window", with its
+broadcast in the cycle after the accept. Y is resolved because it has
+written, so a flush never removes it. In the accept cycle the block forgets
+its stored resolution horizon, as it does for a trap decision, because the
+scalar core gives the tags after the point to new instructions.
+
+Interrupted entry
+~~~~~~~~~~~~~~~~~
+
+When the accept stops Y at S, Y is handled from the cycle after the accept
+like an entry with a decided event at S (see "Stop point"): a group is granted
+only when its first element is below S, ``o_wr_elem_limit`` is S, the release
+limit stays at S, and the FUs must withdraw requests for groups at or above S
+from the cycle after the accept. Y's owed groups are the groups below S
+together with every group granted before the accept. Y is answered by the
+accept, so it gets no cannot-trap answer or event later, and no trap or trim
+is decided for it. The LSU sends no translation report for Y after the accept
+cycle. Y moves into the reserved slot as a decided entry does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``retire_t``
+     - Interrupted
+   * - ``outcome``
+     - ``RET_INTERRUPTED``
+   * - ``vstart``
+     - S
+   * - ``vl``
+     - The dispatched vl
+   * - ``fflags``, ``vxsat``
+     - OR over the completed groups whose first element is below S
 
 ``no_stop`` is set for reductions, ``vcompress.vm`` and ``viota.m``, which
 RVV 1.0 requires to run with vstart 0, so they either finish before the
-interrupt point or are killed whole. An accept is never placed at an entry
-that the scalar core could still flush, because such an entry is younger
-than Y.
-
-When the accept is at Y with stop S, Y is granted and released only below S
-until it retires, and is then retired with outcome interrupted and
-vstart S. The accept lifts the hold for entries older than Y and for nothing
-else, so no group at or above S is ever written. Y's flags cover exactly its
-groups below S.
+interrupt point or are killed whole. After an accept the block is not armed
+until it has seen ``i_irq_pending`` low.
 
 Unit boundaries
 ---------------
@@ -1012,6 +1088,27 @@ combinational in the cycle named; every other output is a register.
      - flag merge
      - retire
      - Comb: accrued flags of the head over its groups below the stop point
+   * - ``granted_groups[N]``, ``release_limit[N]``
+     - write grant
+     - interrupt
+     - Groups granted up to the previous cycle, and each store's release
+       limit
+   * - ``irq_hold``
+     - interrupt
+     - intake, write grant, fault horizon, retire
+     - A hold or accept cycle of an interrupt request: no grant, release,
+       decision, retirement or dispatch
+   * - ``irq_point_valid``, ``irq_point_tag``, ``irq_point_inclusive``
+     - interrupt
+     - squash
+     - Accept cycle: kill every entry younger than the point, and the point
+       itself when inclusive
+   * - ``irq_stop_valid``, ``irq_stop_tag``, ``irq_stop``
+     - interrupt
+     - fault horizon
+     - Accept cycle: the entry stops at ``irq_stop`` and is recorded as
+       decided with kind ``ANS_INTR``, answered and owing its groups below
+       the stop
    * - ``fu_running[NUM_FUS]``, ``lane_running[NUM_LANES]``
      - power control
      - intake

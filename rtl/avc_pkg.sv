@@ -65,7 +65,8 @@ package avc_pkg;
   typedef enum logic [1:0] {
     ANS_NONE = 2'd0,
     ANS_TRAP = 2'd1,
-    ANS_TRIM = 2'd2
+    ANS_TRIM = 2'd2,
+    ANS_INTR = 2'd3
   } answer_kind_e;
 
   // Retire outcomes
@@ -205,6 +206,7 @@ package avc_pkg;
   typedef struct packed {
     scalar_tag_t stag;
     logic after;
+    logic idle;
     logic [VSTART_W-1:0] vstart;
   } irq_accept_t;
 
