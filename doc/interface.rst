@@ -881,8 +881,9 @@ Request, hold and accept
 
 The block is armed after reset and in every cycle that follows a cycle in
 which ``i_irq_pending`` is low. A cycle T starts a request when
-``i_irq_pending`` is high, the block is armed, no request is under way and no
-trap or trim event is outstanding in T. An event is outstanding from its
+``i_irq_pending`` is high, the block is armed, no request is under way, no
+entry stopped by an earlier accept is still waiting to retire, and no trap or
+trim event is outstanding in T. An event is outstanding from its
 decision cycle (the cycle before it is on ``o_ans_event``) up to and including
 the cycle in which its entry retires (the cycle before its retire record) or
 is killed (the cycle before the broadcast that names it).
