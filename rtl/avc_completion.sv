@@ -57,20 +57,6 @@ module avc_completion
     $error("VLEN, MAX_GROUPS or MAX_ELEMS out of range");
   end
 
-  // Decode the flat group g * nf + field of a report
-  // Every segment shape is decoded from the report alone, and the entry's shape only selects
-  // among them, so the multiply stays off the path from the report port.
-  function automatic groups_t flat_decode(logic [GROUP_W-1:0] group, logic [FIELD_W-1:0] field,
-                                          logic [FIELD_W-1:0] nf_m1);
-    groups_t shapes[2**FIELD_W];
-    for (int shape = 0; shape < 2 ** FIELD_W; shape++) begin
-      for (int flat = 0; flat < MAX_GROUPS; flat++) begin
-        shapes[shape][flat] = (int'(group) * (shape + 1) + int'(field)) == flat;
-      end
-    end
-    return shapes[nf_m1];
-  endfunction
-
   groups_t done_r[NUM_ENTRIES];
   logic [NUM_ENTRIES-1:0] live_r;
   logic [NUM_ENTRIES-1:0] live_nxt;
@@ -100,7 +86,7 @@ module avc_completion
       target_nf_m1 = i_entry[report_index[port]].nf_m1;
       target_mask = i_entry[report_index[port]].group_mask[MAX_GROUPS-1:0];
 
-      report_bit[port] = flat_decode(i_cpl[port].group, i_cpl[port].field, target_nf_m1);
+      report_bit[port] = groups_t'(flat_decode(i_cpl[port].group, i_cpl[port].field, target_nf_m1));
 
       in_range = (i_cpl[port].field <= target_nf_m1) && ((report_bit[port] & target_mask) != '0);
 

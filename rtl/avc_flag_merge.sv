@@ -2,7 +2,6 @@
 
 module avc_flag_merge
   import avc_pkg::NUM_FUS;
-  import avc_pkg::GROUP_W;
   import avc_pkg::FIELD_W;
   import avc_pkg::FFLAGS_W;
   import avc_pkg::scalar_tag_t;
@@ -10,6 +9,7 @@ module avc_flag_merge
   import avc_pkg::entry_t;
   import avc_pkg::complete_t;
   import avc_pkg::stag_older;
+  import avc_pkg::flat_decode;
 #(
     parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
     // verilator lint_off UNUSEDPARAM
@@ -59,21 +59,8 @@ module avc_flag_merge
     logic vxsat;
   } group_flags_t;
 
+  typedef logic [MAX_GROUPS-1:0] groups_t;
   typedef group_flags_t [MAX_GROUPS-1:0] entry_flags_t;
-
-  // Decode the flat group g * nf + field of a report
-  // Every segment shape is decoded from the report alone, and the entry's shape only selects
-  // among them, so the multiply stays off the path from the report port.
-  function automatic logic [MAX_GROUPS-1:0] flat_decode(
-      logic [GROUP_W-1:0] group, logic [FIELD_W-1:0] field, logic [FIELD_W-1:0] nf_m1);
-    logic [MAX_GROUPS-1:0] shapes[2**FIELD_W];
-    for (int shape = 0; shape < 2 ** FIELD_W; shape++) begin
-      for (int flat = 0; flat < MAX_GROUPS; flat++) begin
-        shapes[shape][flat] = (int'(group) * (shape + 1) + int'(field)) == flat;
-      end
-    end
-    return shapes[nf_m1];
-  endfunction
 
   logic [NUM_ENTRIES-1:0] alloc_hit;
   logic [NUM_ENTRIES-1:0] retire_hit;
@@ -127,7 +114,7 @@ module avc_flag_merge
         end
       end
 
-      report_flat[f] = flat_decode(i_cpl[f].group, i_cpl[f].field, report_nf_m1[f]);
+      report_flat[f] = groups_t'(flat_decode(i_cpl[f].group, i_cpl[f].field, report_nf_m1[f]));
 
       for (int g = 0; g < MAX_GROUPS; g++) begin
         report_groups[f][g] = report_flat[f][g] && !report_done[f][g] &&

@@ -215,4 +215,19 @@ package avc_pkg;
     return (a[SCALAR_TAG_W-2:0] < b[SCALAR_TAG_W-2:0]) ^ (a[SCALAR_TAG_W-1] != b[SCALAR_TAG_W-1]);
   endfunction
 
+  // Decode the flat group g * nf + field of a report
+  // Every segment shape is decoded from the report alone, and the entry's shape only selects
+  // among them, so the multiply stays off the path from the report port. The result is as wide
+  // as the full MAX_GROUPS, and a unit built with fewer groups keeps the low bits.
+  function automatic logic [MAX_GROUPS-1:0] flat_decode(
+      logic [GROUP_W-1:0] group, logic [FIELD_W-1:0] field, logic [FIELD_W-1:0] nf_m1);
+    logic [MAX_GROUPS-1:0] shapes[2**FIELD_W];
+    for (int shape = 0; shape < 2 ** FIELD_W; shape++) begin
+      for (int flat = 0; flat < MAX_GROUPS; flat++) begin
+        shapes[shape][flat] = (int'(group) * (shape + 1) + int'(field)) == flat;
+      end
+    end
+    return shapes[nf_m1];
+  endfunction
+
 endpackage
