@@ -12,6 +12,7 @@ class avc_dir_record;
   bit older_pending;
 
   int first_req[MAX_GROUPS];
+  int last_wait[MAX_GROUPS];
   int grant[MAX_GROUPS];
   int cpl[MAX_GROUPS];
   int completions;
@@ -36,6 +37,7 @@ class avc_dir_record;
     this.instr = instr;
     foreach (first_req[k]) begin
       first_req[k] = NEVER;
+      last_wait[k] = -NEVER;
       grant[k] = NEVER;
       cpl[k] = NEVER;
       reach[k] = NEVER;
@@ -120,6 +122,7 @@ class avc_dir_probe;
           if (k < MAX_GROUPS) begin
             if (r.first_req[k] == NEVER) r.first_req[k] = cycle;
             if (out.wr_grant[fu] === 1'b1) r.grant[k] = cycle;
+            else r.last_wait[k] = cycle;
           end
         end
         if (in.cpl_valid[fu] === 1'b1 && in.cpl[fu].tag == r.instr.tag) begin
@@ -244,14 +247,16 @@ class avc_dir_test extends avc_test;
     instr.xlate_steps = steps;
   endfunction
 
-  // Every request granted within the stated latency of its last condition
+  // Every request granted when presented at or after the stated latency of its last condition
+  // The FU may withdraw a request for an older entry's group, so the check looks at every
+  // ungranted cycle and not only at the first request.
   function void check_grant_latency(avc_env env, avc_dir_record r);
     for (int k = 0; k < MAX_GROUPS; k++) begin
       int due;
       int g;
       if (!r.instr.group_mask[k] || r.first_req[k] == NEVER) continue;
       g = k / r.instr.nf;
-      due = r.first_req[k];
+      due = -NEVER;
       if (r.instr.op_class != FU_STORE) begin
         due = max2(due, r.resolved);
         if (r.older_pending) due = NEVER;
@@ -259,9 +264,9 @@ class avc_dir_test extends avc_test;
         if (r.instr.op_class == FU_LOAD) due = r.reach[g] == NEVER ? NEVER : max2(due, r.reach[g] + 3);
       end
       if (due == NEVER) continue;
-      expect_true(env, r.grant[k] != NEVER && r.grant[k] <= due,
-                  $sformatf("group %0d of %s granted at %0d, due by %0d (request %0d, resolved %0d, older cleared %0d, frontier reached %0d)",
-                            k, r.name(), r.grant[k], due, r.first_req[k], r.resolved,
+      expect_true(env, r.grant[k] != NEVER && (r.last_wait[k] == -NEVER || r.last_wait[k] < due),
+                  $sformatf("group %0d of %s granted at %0d, refused at %0d, due from %0d (request %0d, resolved %0d, older cleared %0d, frontier reached %0d)",
+                            k, r.name(), r.grant[k], r.last_wait[k], due, r.first_req[k], r.resolved,
                             r.older_clear, r.reach[g]));
     end
   endfunction
@@ -3397,6 +3402,245 @@ class avc_dir_model_withdraw_test extends avc_dir_model_base;
   virtual function void final_check(avc_env env);
     expect_true(env, hits == 5, $sformatf("request held in the event cycle in %0d of 5 cases", hits));
     figures.push_back($sformatf("request at the stop held in the event cycle in %0d cases", hits));
+    print_figures(env);
+  endfunction
+endclass
+
+// FU requests held across blocked cycles, withdrawn on purpose and given up to an older entry
+class avc_dir_fu_hold_withdraw_test extends avc_dir_model_base;
+  `avc_register_test(avc_dir_fu_hold_withdraw_test, "dir_fu_hold_withdraw")
+
+  int latency = -1;
+  int cases;
+
+  // Load left untranslated, so that the arithmetic behind it is not write-enabled
+  function avc_instr blocker(avc_env env);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, elems_per_group(EEW_32));
+    load.xlate_manual = 1'b1;
+    void'(send(env, load));
+    return load;
+  endfunction
+
+  // Arithmetic with its groups requested in group order
+  function avc_instr user(avc_env env, op_class_e cls, int groups, bit hold = 1'b0);
+    avc_instr instr = avc_instr::arith(cls, EEW_32, groups * elems_per_group(EEW_32));
+    for (int k = 0; k < groups; k++) instr.req_order.push_back(k);
+    instr.hold_requests = hold;
+    void'(send(env, instr));
+    return instr;
+  endfunction
+
+  // Clear the load with one report in the next cycle and return that cycle
+  function int clear(avc_env env, avc_instr load);
+    env.lsu.inject(load, avc_instr::xlate_range(0, load.evl - 1));
+    return env.cycle;
+  endfunction
+
+  task wait_until(avc_env env, int cycle);
+    while (env.cycle < cycle) env.wait_cycles(1);
+  endtask
+
+  // Take the FU's request back in the next cycle for this many cycles
+  function void withdraw(avc_env env, avc_instr instr, int cycles);
+    $display("cycle %0d: %s request withdrawn for %0d cycles", env.cycle, instr.op_class.name(), cycles);
+    env.fu[int'(instr.op_class)].withdraw_for = cycles;
+  endfunction
+
+  function int first_request(avc_instr instr, int group, int from = 0);
+    foreach (request_cycles[i])
+      if (request_cycles[i] >= from && request_fus[i] == int'(instr.op_class) &&
+          requests_seen[i].tag == instr.tag && int'(requests_seen[i].group) == group)
+        return request_cycles[i];
+    return NEVER;
+  endfunction
+
+  function bit held_through(avc_instr instr, int group, int first, int last);
+    for (int c = first; c <= last; c++) if (!requested(instr, c, group)) return 1'b0;
+    return first <= last;
+  endfunction
+
+  function bit absent(avc_instr instr, int group, int first, int last);
+    for (int c = first; c <= last; c++) if (requested(instr, c, group)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Grant cycle of group k, or NEVER unless it was granted exactly once
+  function int grant_of(avc_env env, avc_instr instr, int k, string what);
+    int cycles[$];
+    int limits[$];
+    grants_of(instr, k, cycles, limits);
+    expect_true(env, cycles.size() == 1,
+                $sformatf("%s: group %0d of tag %0d granted %0d times", what, k, instr.tag, cycles.size()));
+    return cycles.size() == 1 ? cycles[0] : NEVER;
+  endfunction
+
+  function void expect_done(avc_env env, avc_instr instrs[$], string what);
+    foreach (instrs[i]) expect_survived(env, instrs[i], what);
+    expect_no_errors(env, what);
+    cases++;
+  endfunction
+
+  // Held from the first request until the grant, which comes within two cycles of the clearing report
+  task held_case(avc_env env, op_class_e cls);
+    string what = $sformatf("%s request held behind a load", cls.name());
+    avc_instr load;
+    avc_instr instr;
+    int cleared;
+    int first;
+    int grant;
+    $display("cycle %0d: %s", env.cycle, what);
+    load = blocker(env);
+    instr = user(env, cls, 1);
+    wait_resolved(env, instr);
+    env.wait_cycles(12);
+    cleared = clear(env, load);
+    env.wait_idle();
+
+    first = first_request(instr, 0);
+    grant = grant_of(env, instr, 0, what);
+    expect_true(env, first <= cleared - 10,
+                $sformatf("%s: scenario missed, first request in %0d, clearing report in %0d", what, first, cleared));
+    expect_true(env, grant > cleared && grant <= cleared + 2,
+                $sformatf("%s: granted in %0d, clearing report in %0d", what, grant, cleared));
+    expect_true(env, held_through(instr, 0, first, grant),
+                $sformatf("%s: request dropped between %0d and its grant in %0d", what, first, grant));
+    expect_done(env, '{load, instr}, what);
+    if (grant != NEVER) latency = grant - cleared;
+    figures.push_back($sformatf("%s: held %0d cycles, granted %0d cycles after the clearing report", what,
+                                grant - first, latency));
+  endtask
+
+  // Withdrawn while blocked, with nothing or another group of the entry presented instead
+  task blocked_case(avc_env env, op_class_e cls, int groups);
+    string what = $sformatf("%s request withdrawn while blocked, %s", cls.name(),
+                            groups == 1 ? "one group" : "two groups");
+    avc_instr load;
+    avc_instr instr;
+    int at;
+    int cleared;
+    int grants[2];
+    $display("cycle %0d: %s", env.cycle, what);
+    load = blocker(env);
+    instr = user(env, cls, groups);
+    wait_resolved(env, instr);
+    env.wait_cycles(4);
+    at = env.cycle;
+    withdraw(env, instr, 6);
+    env.wait_cycles(10);
+    cleared = clear(env, load);
+    env.wait_idle();
+
+    for (int k = 0; k < groups; k++) grants[k] = grant_of(env, instr, k, what);
+    expect_true(env, requested(instr, at - 1, 0),
+                $sformatf("%s: scenario missed, group 0 not requested in %0d", what, at - 1));
+    expect_true(env, absent(instr, 0, at, at + 5),
+                $sformatf("%s: group 0 requested in the withdrawn cycles %0d to %0d", what, at, at + 5));
+    if (groups == 1) begin
+      expect_true(env, absent(instr, -1, at, at + 5),
+                  $sformatf("%s: a request presented in the withdrawn cycles %0d to %0d", what, at, at + 5));
+      expect_true(env, held_through(instr, 0, at + 6, grants[0]),
+                  $sformatf("%s: not presented again from %0d until the grant in %0d", what, at + 6, grants[0]));
+    end else begin
+      expect_true(env, held_through(instr, 1, at, grants[1]),
+                  $sformatf("%s: group 1 not presented from %0d until its grant in %0d", what, at, grants[1]));
+      expect_true(env, first_request(instr, 0, at) > grants[1] && grants[0] > grants[1],
+                  $sformatf("%s: group 0 presented again in %0d and granted in %0d, group 1 granted in %0d", what,
+                            first_request(instr, 0, at), grants[0], grants[1]));
+    end
+    for (int k = 0; k < groups; k++)
+      expect_true(env, grants[k] > cleared && grants[k] != NEVER,
+                  $sformatf("%s: group %0d granted in %0d, clearing report in %0d", what, k, grants[k], cleared));
+    expect_done(env, '{load, instr}, what);
+  endtask
+
+  // Withdrawn in the cycle of its grant, which goes to the next group, and granted when presented again
+  task grant_cycle_case(avc_env env, op_class_e cls);
+    string what = $sformatf("%s request withdrawn in its grant cycle", cls.name());
+    avc_instr load;
+    avc_instr instr;
+    int cleared;
+    int due;
+    int grants[2];
+    $display("cycle %0d: %s", env.cycle, what);
+    load = blocker(env);
+    instr = user(env, cls, 2);
+    wait_resolved(env, instr);
+    env.wait_cycles(4);
+    cleared = clear(env, load);
+    due = cleared + latency;
+    wait_until(env, due);
+    withdraw(env, instr, 3);
+    env.wait_idle();
+
+    foreach (grants[k]) grants[k] = grant_of(env, instr, k, what);
+    expect_true(env, held_through(instr, 0, cleared, due - 1),
+                $sformatf("%s: scenario missed, group 0 not held from %0d to %0d", what, cleared, due - 1));
+    expect_true(env, !requested(instr, due, 0) && grants[1] == due,
+                $sformatf("%s: in %0d group 0 requested %0b, group 1 granted in %0d", what, due,
+                          requested(instr, due, 0), grants[1]));
+    expect_true(env, grants[0] == due + 3 && first_request(instr, 0, due) == due + 3,
+                $sformatf("%s: group 0 presented again in %0d and granted in %0d, expected %0d", what,
+                          first_request(instr, 0, due), grants[0], due + 3));
+    expect_done(env, '{load, instr}, what);
+  endtask
+
+  // A held younger request gives way in the cycle an older entry's group is ready
+  task age_case(avc_env env, op_class_e cls);
+    string what = $sformatf("%s younger request gives way to an older entry", cls.name());
+    avc_instr load;
+    avc_instr older;
+    avc_instr younger;
+    int released;
+    int cleared;
+    int older_last;
+    int younger_first;
+    int grants[4];
+    $display("cycle %0d: %s", env.cycle, what);
+    load = blocker(env);
+    older = user(env, cls, 2, 1'b1);
+    younger = user(env, cls, 2);
+    wait_resolved(env, younger);
+    env.wait_cycles(4);
+    released = env.cycle;
+    older.hold_requests = 1'b0;
+    env.wait_cycles(4);
+    cleared = clear(env, load);
+    env.wait_idle();
+
+    for (int k = 0; k < 2; k++) begin
+      grants[k] = grant_of(env, older, k, what);
+      grants[2 + k] = grant_of(env, younger, k, what);
+    end
+    older_last = max2(grants[0], grants[1]);
+    younger_first = min2(grants[2], grants[3]);
+    expect_true(env, requested(younger, released - 1, 0) && !requested(older, released - 1),
+                $sformatf("%s: scenario missed, younger not alone in front in %0d", what, released - 1));
+    expect_true(env, requested(older, released, 0) && absent(younger, -1, released, older_last),
+                $sformatf("%s: older presented %0b in %0d, younger presented before the older's last grant in %0d",
+                          what, requested(older, released, 0), released, older_last));
+    expect_true(env, grants[0] > cleared && grants[0] <= cleared + latency && older_last < younger_first,
+                $sformatf("%s: older granted in %0d and %0d, younger from %0d, clearing report in %0d", what,
+                          grants[0], grants[1], younger_first, cleared));
+    expect_done(env, '{load, older, younger}, what);
+  endtask
+
+  virtual task run(avc_env env);
+    held_case(env, FU_ALU);
+    if (latency < 0) begin
+      expect_true(env, 1'b0, "no grant latency measured for a held request");
+      return;
+    end
+    held_case(env, FU_MAC);
+    blocked_case(env, FU_MAC, 1);
+    blocked_case(env, FU_PERM, 2);
+    grant_cycle_case(env, FU_ALU);
+    grant_cycle_case(env, FU_MAC);
+    age_case(env, FU_ALU);
+    age_case(env, FU_PERM);
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, cases == 8, $sformatf("%0d of 8 cases ran", cases));
     print_figures(env);
   endfunction
 endclass

@@ -23,6 +23,9 @@ class avc_fu_model;
   int held;
   bit request_on;
 
+  // Directed withdrawal at the next drive, the group then waits this many cycles
+  int withdraw_for = -1;
+
   int busy_cycles;
   int stall_cycles;
 
@@ -65,12 +68,17 @@ class avc_fu_model;
     end
   endfunction
 
-  // Oldest ready job, or a random ready one
+  // Oldest ready job, or a random ready one of the oldest ready entry
   function avc_fu_job pick();
     int ready[$];
     foreach (waiting[i])
       if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests) ready.push_back(i);
     if (ready.size() == 0) return null;
+    if (knobs.fu_age_order) begin
+      int first = waiting[ready[0]].instr.seq;
+      foreach (ready[i]) first = min2(first, waiting[ready[i]].instr.seq);
+      ready = ready.find(position) with (waiting[position].instr.seq == first);
+    end
     if (chance(int'(knobs.fu_oldest_pct))) begin
       int oldest = ready[0];
       foreach (ready[i])
@@ -86,7 +94,7 @@ class avc_fu_model;
 
   function bit older_ready(avc_fu_job job);
     foreach (waiting[i])
-      if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests && older_job(waiting[i], job))
+      if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests && waiting[i].instr.seq < job.instr.seq)
         return 1'b1;
     return 1'b0;
   endfunction
@@ -111,19 +119,24 @@ class avc_fu_model;
     in.cpl_valid[fu] = 1'b0;
     in.cpl[fu] = random_complete_t();
 
-    // Give way to an older ready group, so a blocked request never stands in front of it
+    // Give way to a ready group of an older entry, so a blocked request never stands in front of it
     if (request != null && knobs.fu_age_order && older_ready(request)) begin
       request.ready_cycle = cycle;
       waiting.push_back(request);
       request = null;
     end
 
-    // Withdraw a request that waits too long or by chance
-    if (request != null && (held >= int'(knobs.fu_hold_max) || chance(int'(knobs.fu_withdraw_pct)))) begin
+    // Withdraw a request on a test's order, when it waits too long or by chance
+    if (request != null && withdraw_for >= 0) begin
+      request.ready_cycle = cycle + withdraw_for;
+      waiting.push_back(request);
+      request = null;
+    end else if (request != null && (held >= int'(knobs.fu_hold_max) || chance(int'(knobs.fu_withdraw_pct)))) begin
       request.ready_cycle = cycle + urange(0, 3);
       waiting.push_back(request);
       request = null;
     end
+    withdraw_for = -1;
     if (request == null) begin
       request = pick();
       held = 0;

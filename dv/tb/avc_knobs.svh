@@ -51,8 +51,8 @@ class avc_knobs;
   int resume_wait_pct;
   int resume_past_vl_pct;
 
-  // Functional-unit request order, off unless a test sets it
-  bit fu_age_order;
+  // Functional-unit requests in the age order of their entries, the only legal order
+  bit fu_age_order = 1'b1;
 
   // Run control, set by the test
   int num_instrs = 2000;
