@@ -27,7 +27,7 @@ KEYWORDS = {"assign", "if", "else", "case", "unique", "priority", "begin", "end"
 
 # Fault operators, tried in this fixed order
 
-def invert_condition(text):
+def invert_condition(text, in_reset=False):
     match = re.search(r"\bif\s*\(", text)
     if not match:
         return None
@@ -39,14 +39,14 @@ def invert_condition(text):
     return None
 
 
-def swap_and_or(text):
+def swap_and_or(text, in_reset=False):
     match = re.search(r"&&|\|\|", text)
     if not match:
         return None
     return text[:match.start()] + ("||" if match.group() == "&&" else "&&") + text[match.end():]
 
 
-def change_comparison(text):
+def change_comparison(text, in_reset=False):
     assignment = re.match(r"\s*[\w.\[\]:+\-\s]*?<=", text)
     offset = assignment.end() if assignment and "(" not in assignment.group() else 0
     swap = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
@@ -56,7 +56,7 @@ def change_comparison(text):
     return text[:match.start()] + swap[match.group()] + text[match.end():]
 
 
-def off_by_one(text):
+def off_by_one(text, in_reset=False):
     body = text.split("=", 1)
     if len(body) < 2:
         return None
@@ -73,7 +73,7 @@ def off_by_one(text):
     return text[:start] + body[1][:match.start()] + literal + body[1][match.end():]
 
 
-def drop_term(text):
+def drop_term(text, in_reset=False):
     match = re.search(r"(?<=[\w\])])\s*(\|\||&&|\||&)\s*[!~]?[A-Za-z_]\w*(?:\.\w+|\[[^\]]*\])*(?![\w.\[(])", text)
     if not match:
         return None
@@ -90,7 +90,7 @@ def swap_reset_value(text, in_reset):
     return text[:match.start(1)] + swap[match.group(1)] + text[match.end(1):]
 
 
-def signal_to_constant(text):
+def signal_to_constant(text, in_reset=False):
     body = re.search(r"(<=|=)(?!=)", text)
     if not body:
         return None
@@ -102,15 +102,8 @@ def signal_to_constant(text):
     return None
 
 
-OPERATORS = {
-    "invert_condition": lambda text, reset: invert_condition(text),
-    "swap_and_or": lambda text, reset: swap_and_or(text),
-    "change_comparison": lambda text, reset: change_comparison(text),
-    "off_by_one": lambda text, reset: off_by_one(text),
-    "drop_term": lambda text, reset: drop_term(text),
-    "swap_reset_value": swap_reset_value,
-    "signal_to_constant": lambda text, reset: signal_to_constant(text),
-}
+OPERATORS = {operator.__name__: operator for operator in (
+    invert_condition, swap_and_or, change_comparison, off_by_one, drop_term, swap_reset_value, signal_to_constant)}
 
 
 # Table access
@@ -134,19 +127,14 @@ def write_table(path, rows):
 
 # Drawing
 
-def random_source(build, seed, label):
-    path = build / f"random_{hashlib.sha256(f'{seed}:{label}'.encode()).hexdigest()[:16]}.bin"
-    path.write_bytes(hashlib.shake_256(f"{seed}:{label}".encode()).digest(1 << 16))
-    return path
-
-
 def shuffle(build, seed, label, items, count):
+    key = f"{seed}:{label}".encode()
+    source = build / f"random_{hashlib.sha256(key).hexdigest()[:16]}.bin"
+    source.write_bytes(hashlib.shake_256(key).digest(1 << 16))
     listing = build / "candidates.txt"
     listing.write_text("".join(item + "\n" for item in items))
-    source = random_source(build, seed, label)
-    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", str(listing)],
-                            check=True, capture_output=True, text=True).stdout.split("\n")
-    return [item for item in picked if item]
+    return subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", str(listing)],
+                          check=True, capture_output=True, text=True).stdout.split()
 
 
 def scan_lines(path):
@@ -283,27 +271,16 @@ def run_one(row, root, build):
         env = dict(os.environ, ROOT=str(folder), TEST_OUT=str(folder / "test"), JOBS="1", STOP_ON_FAIL="1")
         subprocess.run([str(folder / "dv/run_tests.sh")] + row["test"].split(","), env=env,
                        stdout=open(folder / "run.log", "w"), stderr=subprocess.STDOUT)
-        results = {}
-        for result in sorted((folder / "test").glob("*/result")):
-            words = result.read_text().split()
-            if "known" not in words:
-                results[result.parent.name] = words[0]
+        words = {result.parent.name: result.read_text().split()
+                 for result in sorted((folder / "test").glob("*/result"))}
+        results = {name: word[0] for name, word in words.items() if "known" not in word}
         failed = [name for name, word in results.items() if word == "FAIL"]
-        if failed:
-            verdict = f"killed by {failed[0]}"
-        elif not results:
-            verdict = "no test ran"
-        elif "BUILD" in results.values():
-            verdict = "no build"
-        elif "TIMEOUT" in results.values():
-            verdict = "time-out"
-        elif "CRASH" in results.values():
-            verdict = "crash"
-        else:
-            verdict = "survived"
-    sys.stdout.write(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict} "
-                     f"({time.time() - start:.0f} s)\n")
-    sys.stdout.flush()
+        outcomes = [("BUILD", "no build"), ("TIMEOUT", "time-out"), ("CRASH", "crash")]
+        verdict = (f"killed by {failed[0]}" if failed else "no test ran" if not results else
+                   next((text for word, text in outcomes if word in results.values()), "survived"))
+    # Write each line whole, because several threads report at once
+    print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict} ({time.time() - start:.0f} s)\n",
+          end="", flush=True)
     return verdict
 
 
@@ -330,10 +307,10 @@ def run(args, root, build):
     (build / "results.tsv").write_text("".join(f"{row['id']}\t{verdict}\n" for row, verdict in zip(rows, verdicts)))
     if args.record:
         everything = read_table(table)
+        verdict_of = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
         for row in everything:
-            for done, verdict in zip(rows, verdicts):
-                if done["id"] == row["id"] and not re.search(r"waived|proved equivalent", row["note"]):
-                    row["note"] = row["note"].split(",")[0] + ", " + verdict
+            if row["id"] in verdict_of and not re.search(r"waived|proved equivalent", row["note"]):
+                row["note"] = row["note"].split(",")[0] + ", " + verdict_of[row["id"]]
         write_table(table, everything)
     for row, verdict in bad:
         print(f"not killed: {row['id']} {verdict}, see {build / row['id'] / 'run.log'}")

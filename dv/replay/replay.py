@@ -63,31 +63,19 @@ class ReplayError(Exception):
 
 def memory_fields(mnemonic, sew):
     """Class, mode, eew, index eew, nf and whole-register count of a load or store."""
-    patterns = [
-        (r"v(l|s)(?:seg(\d))?e(\d+)(ff)?\.v", "unit"),
-        (r"v(l|s)s(?:seg(\d))?e(\d+)\.v", "strided"),
-        (r"v(l|s)[uo]x(?:seg(\d))?ei(\d+)\.v", "indexed"),
-        (r"vl(\d)re(\d+)\.v", "whole_load"),
-        (r"vs(\d)r\.v", "whole_store"),
-        (r"v(l|s)m\.v", "mask"),
-    ]
-    for pattern, kind in patterns:
-        match = re.fullmatch(pattern, mnemonic)
-        if not match:
-            continue
-        if kind == "whole_load":
-            return "LOAD", "WHOLE", int(match.group(2)), int(match.group(2)), 1, int(match.group(1))
-        if kind == "whole_store":
-            return "STORE", "WHOLE", 8, 8, 1, int(match.group(1))
-        cls = "LOAD" if match.group(1) == "l" else "STORE"
-        if kind == "mask":
-            return cls, "MASK", 8, 8, 1, 0
-        nf = int(match.group(2) or 1)
-        width = int(match.group(3))
-        if kind == "indexed":
-            return cls, "INDEXED", sew, width, nf, 0
-        mode = "STRIDED" if kind == "strided" else ("FOF" if match.group(4) else "UNIT")
-        return cls, mode, width, width, nf, 0
+    cls = "LOAD" if mnemonic.startswith("vl") else "STORE"
+    if match := re.fullmatch(r"vl(\d)re(\d+)\.v", mnemonic):
+        return cls, "WHOLE", int(match[2]), int(match[2]), 1, int(match[1])
+    if match := re.fullmatch(r"vs(\d)r\.v", mnemonic):
+        return cls, "WHOLE", 8, 8, 1, int(match[1])
+    if re.fullmatch(r"v[ls]m\.v", mnemonic):
+        return cls, "MASK", 8, 8, 1, 0
+    if match := re.fullmatch(r"v[ls][uo]x(?:seg(\d))?ei(\d+)\.v", mnemonic):
+        return cls, "INDEXED", sew, int(match[2]), int(match[1] or 1), 0
+    if match := re.fullmatch(r"v[ls](s?)(?:seg(\d))?e(\d+)(ff)?\.v", mnemonic):
+        if not (match[1] and match[4]):
+            mode = "STRIDED" if match[1] else "FOF" if match[4] else "UNIT"
+            return cls, mode, int(match[3]), int(match[3]), int(match[2] or 1), 0
     return None
 
 
@@ -147,10 +135,7 @@ def run(program, elf, out, timeout):
 def parse(program, uart, trace):
     """Stimulus rows of one run, with the notes on the address plan."""
     exceptions = [m.groups() for m in map(EXCEPTION.search, trace) if m]
-    rows = []
-    notes = []
-    traps = []
-    done = None
+    rows, notes, traps, done = [], [], [], None
     for number, line in enumerate(uart, 1):
         if line.startswith("program "):
             continue
@@ -178,12 +163,11 @@ def parse(program, uart, trace):
             seen = f"{event} at element {fault}" if fault >= 0 else "no fault"
             notes.append(f"{program} line {number} {record['mnemonic']}: the address plan puts the "
                          f"first fault at element {plan}, QEMU shows {seen}")
-        rows.append([program, len(rows), fields["class"], fields["mode"], fields["eew"],
-                     fields["src_eew"], fields["idx_eew"], fields["nf"], fields["vl"], fields["evl"],
-                     fields["vstart"], fields["group"], fields["no_stop"], fields["flag_fp"],
-                     fields["flag_sat"], fault, int(fields["mode"] == "FOF"), cause, f"{tval:x}", event,
-                     int(record["out_vstart"]), out_vl, int(record["fflags"]), int(record["vxsat"]), plan,
-                     record["mnemonic"]])
+        fields.update(program=program, seq=len(rows), fault=fault, fof=int(fields["mode"] == "FOF"), cause=cause,
+                      tval=f"{tval:x}", event=event, out_vstart=int(record["out_vstart"]), out_vl=out_vl,
+                      out_fflags=int(record["fflags"]), out_vxsat=int(record["vxsat"]), plan=plan,
+                      mnemonic=record["mnemonic"])
+        rows.append([fields[name] for name in COLUMNS.split()])
 
     # The handler's records must agree with QEMU's own exception log
     if done is None:
@@ -219,8 +203,7 @@ def main():
         return 1
 
     # Build, run and convert each program
-    rows = []
-    notes = []
+    rows, notes = [], []
     try:
         for program in programs:
             print(f"replay: building {program}", flush=True)
@@ -239,10 +222,7 @@ def main():
 
     # Write the stimulus
     stimulus = out / "stimulus.txt"
-    with stimulus.open("w") as handle:
-        handle.write(f"# {COLUMNS}\n")
-        for row in rows:
-            handle.write(" ".join(str(value) for value in row) + "\n")
+    stimulus.write_text(f"# {COLUMNS}\n" + "".join(" ".join(map(str, row)) + "\n" for row in rows))
     for note in notes:
         print(f"replay: note: {note}")
     print(f"replay: {len(rows)} instructions from {len(programs)} programs in {stimulus}")
