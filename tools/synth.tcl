@@ -31,7 +31,8 @@ read_sdc $sdc
 # Build the netlist
 progress "synthesizing $top"
 set start [clock seconds]
-synthesize
+file delete -force $out_dir/stages
+synthesize -stages $out_dir/stages
 set seconds [expr {[clock seconds] - $start}]
 write_netlist $out_dir/$top.v
 progress "netlist written after $seconds s"
@@ -61,10 +62,12 @@ report_estimate -path_count 4 > $out_dir/synth_estimate.txt
 report_check_types > $out_dir/synth_limits.txt
 
 # Count registers by their clock
+# Each gated register is counted against the gate cell that drives its clock
+# pin, and each ungated one against the scope that holds it.
 set registers 0
 set gated 0
 set gates [dict create]
-set ungated_by_module [dict create]
+set ungated_by_scope [dict create]
 foreach pin [all_registers -clock_pins] {
   incr registers
   set driver ""
@@ -78,16 +81,20 @@ foreach pin [all_registers -clock_pins] {
     dict incr gates [get_full_name $driver]
   } else {
     set name [get_full_name [get_cells -of_objects $pin]]
-    set module [expr {[string first . $name] < 0 ? $top : [lindex [split $name .] 0]}]
-    dict incr ungated_by_module $module
+    set dot [string last . [lindex [split $name {$}] 0]]
+    set scope [expr {$dot < 0 ? $top : [string range $name 0 [expr {$dot - 1}]]}]
+    dict incr ungated_by_scope $scope
   }
 }
 set flops [open $out_dir/synth_flops.txt w]
 puts $flops "registers $registers"
 puts $flops "behind $clock_gate_cell [dict size $gates] gates: $gated"
 puts $flops "on the ungated clock: [expr {$registers - $gated}]"
-dict for {module count} $ungated_by_module {
-  puts $flops "  $module $count"
+foreach gate [lsort -dictionary [dict keys $gates]] {
+  puts $flops "gate $gate [dict get $gates $gate]"
+}
+foreach scope [lsort -dictionary [dict keys $ungated_by_scope]] {
+  puts $flops "ungated $scope [dict get $ungated_by_scope $scope]"
 }
 close $flops
 
