@@ -21,7 +21,7 @@ ASAP7_SEQ_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ
 CELL_STUBS := $(BUILD)/cells/$(ICG_CELL).v
 
 include tools/tools.mk
-include $(wildcard syn/syn.mk model/model.mk dv/replay.mk)
+include $(wildcard syn/syn.mk syn/pnr.mk model/model.mk dv/replay.mk formal/formal.mk)
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/lint_waivers.vlt)
 SLANG_LINT = slang --top $(TOP) -Wextra -Werror
@@ -46,6 +46,7 @@ help:
 	@echo "make mutants   every row of dv/mutants/mutants.tsv"
 	@echo "make ci        lint, elab, the mutants marked for CI, then test"
 	@echo "make synth     synthesis of the full design at the slow corner, outside CI"
+	@echo "make pnr       synthesis, layout, report check, equivalence and gate-level runs, outside CI"
 	@echo "make model     the Murphi models of the commit protocol, outside CI"
 	@echo "make clean     remove $(BUILD)/"
 
