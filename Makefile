@@ -27,11 +27,17 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT = slang --top $(TOP) -Wextra -Werror
 
 # Coverage runs every listed test in Verilator from a random start state
+# The translation tracker bench is built at -O0. Verilator turns its stimulus into one C++
+# coroutine of about 240,000 lines, which gcc takes over 15 minutes to compile at -Os and about
+# one at -O0, and each of its tests runs in a second or two either way.
+COV_OPT = $$([[ @TOP@ == tb_xlate_track ]] && echo -O0 || echo -Os)
 COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  -j $(JOBS) --build-jobs $(JOBS) -F @FILELIST@ --top-module @TOP@ -Mdir @BUILD@
+  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=$(COV_OPT) \
+  -F @FILELIST@ --top-module @TOP@ -Mdir @BUILD@
 COV_RUN = @BUILD@/V@TOP@ +verilator+seed+@SEED@ +verilator+rand+reset+2 +verilator+coverage+file+@DIR@/coverage.dat
 COV_FAIL_RE = %(Error|Fatal)|Assertion failed
+COV_EXCLUSIONS = dv/coverage_exclusions.tsv
 
 export SIM_BUILD SIM_RUN SIM_FAIL_RE JOBS
 
@@ -92,32 +98,91 @@ coverage: SIM_BUILD = $(COV_BUILD)
 coverage: SIM_RUN = $(COV_RUN)
 coverage: SIM_FAIL_RE = $(COV_FAIL_RE)
 coverage:
-	mkdir -p $(BUILD)/coverage; find $(BUILD)/coverage -name coverage.dat -delete; \
+	mkdir -p $(BUILD)/coverage; rm -rf $(BUILD)/coverage/merged.* $(BUILD)/coverage/annotated; \
+	find $(BUILD)/coverage -name coverage.dat -delete; \
 	status=0; TEST_OUT=$(BUILD)/coverage dv/run_tests.sh $(TESTS) || status=$$?; \
 	dats=$$(find $(BUILD)/coverage -name coverage.dat); \
 	test -n "$$dats" || { echo "coverage: no coverage data"; exit 1; }; \
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $$dats; \
 	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat; \
-	$(COVERAGE_SCORE) $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat || status=1; \
+	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat > /dev/null; \
+	echo "coverage: annotated sources in $(BUILD)/coverage/annotated"; \
+	$(COVERAGE_SCORE) $(COV_EXCLUSIONS) $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat || status=1; \
 	exit $$status
 
+# Exclusion rows are file, line, kind (line, or the branch: if, else, cond_then, cond_else), text
+# on that line and reason, separated by tabs. A row whose line no longer holds its text fails,
+# so an exclusion never drifts onto other code, and so does an excluded point that is hit,
+# because its reason no longer holds. Lines come from the info file and branches from the data
+# file, merged over instances.
 define COVERAGE_SCORE_AWK
-FILENAME ~ /info$$/ && /^SF:/ { file = substr($$0, 4); keep = file ~ /(^|\/)rtl\/avc_[^\/]*\.sv$$/ }
-FILENAME ~ /info$$/ && keep { base = file; sub(/.*\//, "", base); seen[base] = 1 }
-FILENAME ~ /info$$/ && keep && /^DA:/ { split(substr($$0, 4), f, ","); lines[file ":" f[1]] += f[2] }
-FILENAME ~ /info$$/ && keep && /^BRDA:/ { split(substr($$0, 6), f, ","); branches[file ":" f[1] ":" f[2] ":" f[3]] += f[4] }
-FILENAME ~ /dat$$/ && /v_user/ { points++; if ($$NF + 0 == 0) { missed++; print "cover point never hit: " $$0 } }
+function field(key, name,   parts, count, i) {
+  count = split(key, parts, "\001")
+  for (i = 1; i <= count; i++) if (index(parts[i], name "\002") == 1) return substr(parts[i], length(name) + 2)
+  return ""
+}
+FILENAME == ARGV[1] && /^#/ { next }
+FILENAME == ARGV[1] && NF {
+  if (split($$0, f, "\t") != 5 || f[1] !~ /^avc_[a-z_0-9]*\.sv$$/ || f[2] !~ /^[0-9]+$$/ || f[3] !~ /^(line|if|else|cond_then|cond_else)$$/ || f[5] == "") {
+    print "coverage: cannot read exclusion row " FNR ": " $$0; bad++; next
+  }
+  source = "rtl/" f[1]; text = ""
+  for (n = 0; n < f[2] + 0 && (getline text < source) > 0; n++) { }
+  close(source)
+  if (n < f[2] + 0 || index(text, f[4]) == 0) { print "coverage: exclusion row " FNR " no longer matches " f[1] ":" f[2]; bad++; next }
+  excluded[f[3] ":" f[1] ":" f[2]] = f[5]; exclusions++
+  next
+}
+FILENAME ~ /info$$/ && /^SF:/ {
+  base = substr($$0, 4); keep = base ~ /(^|\/)rtl\/avc_[^\/]*\.sv$$/; sub(/.*\//, "", base)
+  if (keep) seen[base] = 1
+}
+FILENAME ~ /info$$/ && keep && /^DA:/ {
+  split(substr($$0, 4), f, ","); key = base ":" f[1]
+  if (("line:" key) in excluded) { used["line:" key] += f[2]; next }
+  lines[key] += f[2]
+}
+FILENAME ~ /dat$$/ && /^C '/ {
+  key = substr($$0, 4); sub(/' [0-9]+$$/, "", key); type = field(key, "t")
+  if (type == "covergroup") {
+    name = field(key, "h"); sub(/^__vlAnonCG_/, "", name); points++
+    if ($$NF + 0 == 0) { missed++; print "cover point never hit: " name }
+  }
+  base = field(key, "f")
+  if (type != "branch" || base !~ /(^|\/)rtl\/avc_[^\/]*\.sv$$/) next
+  sub(/.*\//, "", base); line = base ":" field(key, "l"); kind = field(key, "o")
+  if ((kind ":" line) in excluded) { used[kind ":" line] += $$NF; next }
+  branches[line ":" field(key, "n") ":" kind] += $$NF
+}
 END {
   count = split(expected, names, " ")
   for (i = 1; i <= count; i++) if (!(names[i] in seen)) { print "coverage: no data for " names[i]; absent++ }
-  for (key in lines) { line_total++; if (lines[key] > 0) line_hit++ }
-  for (key in branches) { branch_total++; if (branches[key] > 0) branch_hit++ }
-  if (line_total == 0) { print "coverage: no RTL lines in the data"; exit 1 }
+  for (key in excluded) {
+    if (!(key in used)) { print "coverage: exclusion of " key " matches no coverage point"; bad++ }
+    else if (used[key] > 0) { print "coverage: excluded " key " was hit, so its reason no longer holds"; bad++ }
+  }
+  for (key in lines) {
+    split(key, k, ":"); line_total++; file_lines[k[1]]++
+    if (lines[key] > 0) { line_hit++; file_line_hit[k[1]]++ }
+  }
+  for (key in branches) {
+    split(key, k, ":"); branch_total++; file_branches[k[1]]++
+    if (branches[key] > 0) { branch_hit++; file_branch_hit[k[1]]++ }
+  }
+  for (i = 1; i <= count; i++) {
+    file = names[i]
+    if (!(file in seen)) continue
+    printf "coverage: %-22s lines %5.1f%% (%d/%d), branches %5.1f%% (%d/%d)\n", file, \
+      file_lines[file] ? 100 * file_line_hit[file] / file_lines[file] : 0, file_line_hit[file], file_lines[file], \
+      file_branches[file] ? 100 * file_branch_hit[file] / file_branches[file] : 100, file_branch_hit[file], file_branches[file]
+  }
+  if (line_total == 0 || branch_total == 0) { print "coverage: no RTL lines or branches in the data"; exit 1 }
+  if (points == 0) { print "coverage: no cover points in the data"; exit 1 }
   line_pct = 100 * line_hit / line_total
-  branch_pct = branch_total ? 100 * branch_hit / branch_total : 100
-  printf "coverage: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), cover points %d/%d hit, goal %d%%\n", \
-    line_pct, line_hit, line_total, branch_pct, branch_hit, branch_total, points - missed, points, goal
-  exit (line_pct < goal || branch_pct < goal || missed > 0 || absent > 0)
+  branch_pct = 100 * branch_hit / branch_total
+  printf "coverage: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), cover points %d/%d hit, %d exclusions, goal %d%%\n", \
+    line_pct, line_hit, line_total, branch_pct, branch_hit, branch_total, points - missed, points, exclusions, goal
+  exit (line_pct < goal || branch_pct < goal || missed > 0 || absent > 0 || bad > 0)
 }
 endef
 export COVERAGE_SCORE_AWK

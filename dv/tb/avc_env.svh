@@ -9,6 +9,7 @@ class avc_env;
   avc_lsu_model lsu;
   avc_ce_model ce;
   avc_monitor monitor;
+  avc_coverage coverage;
   avc_test test;
 
   int cycle;
@@ -32,6 +33,7 @@ class avc_env;
     lsu = new(knobs);
     ce = new(knobs);
     monitor = new();
+    coverage = new();
     test.configure(this);
     sb.max_errors = knobs.max_errors;
     reset_left = knobs.reset_cycles;
@@ -116,6 +118,7 @@ class avc_env;
     end
     monitor.sample(cycle, in, out);
     model.step(cycle, in, out, accepted);
+    coverage.sample(this, in, out, accepted);
 
     if (in.rst_n !== 1'b1) begin
       scalar.reset();

@@ -15,6 +15,7 @@ package avc_tb_pkg;
   `include "avc_lsu_model.svh"
   `include "avc_ce_model.svh"
   `include "avc_test.svh"
+  `include "avc_coverage.svh"
   `include "avc_env.svh"
   `include "avc_tests.svh"
   `include "avc_trap_tests.svh"
@@ -22,5 +23,6 @@ package avc_tb_pkg;
   `include "avc_replay_tests.svh"
   `include "avc_commit_tests.svh"
   `include "avc_power_tests.svh"
+  `include "avc_cover_tests.svh"
 
 endpackage
