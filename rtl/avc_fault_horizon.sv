@@ -9,6 +9,7 @@ module avc_fault_horizon
   import avc_pkg::ANS_NONE;
   import avc_pkg::ANS_TRAP;
   import avc_pkg::ANS_TRIM;
+  import avc_pkg::ANS_INTR;
   import avc_pkg::answer_kind_e;
   import avc_pkg::vcu_tag_t;
   import avc_pkg::scalar_tag_t;
@@ -52,6 +53,12 @@ module avc_fault_horizon
     input logic [VL_W-1:0] i_fault_elem[NUM_ENTRIES],
     input logic [CAUSE_W-1:0] i_fault_cause[NUM_ENTRIES],
     input logic [TVAL_W-1:0] i_fault_tval[NUM_ENTRIES],
+
+    // Interrupt hold and stop mark
+    input logic                i_irq_hold,
+    input logic                i_irq_stop_valid,
+    input vcu_tag_t            i_irq_stop_tag,
+    input logic     [VL_W-1:0] i_irq_stop,
 
     // Decision for the squash unit
     output logic     o_decide_valid,
@@ -100,6 +107,7 @@ module avc_fault_horizon
   logic [NUM_ENTRIES-1:0] alloc_hit;
   logic [NUM_ENTRIES-1:0] head_hit;
   logic [NUM_ENTRIES-1:0] reserved_hit;
+  logic [NUM_ENTRIES-1:0] irq_stop_hit;
   logic [NUM_ENTRIES-1:0] table_valid;
   logic [NUM_ENTRIES-1:0] trim;
 
@@ -135,6 +143,7 @@ module avc_fault_horizon
       alloc_hit[e] = i_alloc && (i_alloc_tag == vcu_tag_t'(e));
       head_hit[e] = i_head == vcu_tag_t'(e);
       reserved_hit[e] = i_reserved_valid && (i_reserved_tag == vcu_tag_t'(e));
+      irq_stop_hit[e] = i_irq_stop_valid && (i_irq_stop_tag == vcu_tag_t'(e));
       trim[e] = (i_entry[e].mem_mode == MEM_FOF) && (i_fault_elem[e] != '0);
     end
     table_valid = i_valid & ~reserved_hit;
@@ -144,14 +153,15 @@ module avc_fault_horizon
   // The prefix is built without the kill mask, because the kill depends on
   // this cycle's decision. A kill is a suffix in age order, so masking it
   // afterwards still leaves a prefix, and the horizon never names a removed
-  // instruction.
+  // instruction. An entry stopped by an interrupt is answered by the accept,
+  // so it is taken out as well and the horizon never names it.
   always_comb begin
     ready  = table_valid & (answered_r | i_cleared);
     prefix = all_through(ready, i_head);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       older_ready[e] = head_hit[e] || prefix[(e+NUM_ENTRIES-1)%NUM_ENTRIES];
     end
-    kept = prefix & ~i_kill_mask;
+    kept = prefix & ~i_kill_mask & ~irq_stop_hit;
     newly_answered = kept & ~answered_r;
   end
 
@@ -168,7 +178,7 @@ module avc_fault_horizon
   // Every candidate blocks the prefix, so at most one has only answered or
   // cleared entries before it.
   always_comb begin
-    candidate = table_valid & i_settled & ~i_cleared & ~answered_r;
+    candidate = table_valid & i_settled & ~i_cleared & ~answered_r & ~{NUM_ENTRIES{i_irq_hold}};
     decide_hit = candidate & older_ready;
     decide_valid = |decide_hit;
     decide_tag = '0;
@@ -224,9 +234,10 @@ module avc_fault_horizon
   logic answer_enable;
   logic answer_gclk;
 
-  assign answered_nxt = (answered_r | prefix | decide_hit) & ~i_kill_mask & ~alloc_hit;
-  assign decided_nxt = (decided_r | decide_hit) & ~i_kill_mask & ~alloc_hit;
-  assign answer_enable = !i_rst_n || (|newly_answered) || decide_valid || (|i_kill_mask) || i_alloc;
+  assign answered_nxt = (answered_r | prefix | decide_hit | irq_stop_hit) & ~i_kill_mask & ~alloc_hit;
+  assign decided_nxt = (decided_r | decide_hit | irq_stop_hit) & ~i_kill_mask & ~alloc_hit;
+  assign answer_enable = !i_rst_n || (|newly_answered) || decide_valid || (|i_kill_mask) || i_alloc
+      || i_irq_stop_valid;
 
   avc_clock_gate #(
       .FLOPS(2 * NUM_ENTRIES)
@@ -251,16 +262,20 @@ module avc_fault_horizon
   assign o_decided   = decided_r;
 
   // Store the stop point and the decision kind
-  // The stop starts at evl and drops to f at the decision.
-  assign stop_enable = alloc_hit | decide_hit;
+  // The stop starts at evl and drops to f at the decision, or to the
+  // interrupt's stop at an accept. A decision never meets an accept, and an
+  // accept never stops an entry that is being dispatched, so the stop mark
+  // alone picks the interrupt's value and adds no load to the dispatch.
+  assign stop_enable = alloc_hit | decide_hit | irq_stop_hit;
 
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_stop
     logic gclk;
     logic [VL_W-1:0] stop;
     logic stop_trim;
+    logic stop_intr;
 
     avc_clock_gate #(
-        .FLOPS(VL_W + 1)
+        .FLOPS(VL_W + 2)
     ) u_stop_gate (
         .i_clk    (i_clk),
         .i_enable (stop_enable[e]),
@@ -273,13 +288,15 @@ module avc_fault_horizon
         stop <= i_alloc_entry.evl;
         stop_trim <= 1'b0;
       end else begin
-        stop <= i_fault_elem[e];
-        stop_trim <= trim[e];
+        stop <= i_irq_stop_valid ? i_irq_stop : i_fault_elem[e];
+        stop_trim <= !i_irq_stop_valid && trim[e];
       end
+      stop_intr <= irq_stop_hit[e];
     end
 
     assign o_stop[e] = stop;
-    assign o_decided_kind[e] = !decided_r[e] ? ANS_NONE : stop_trim ? ANS_TRIM : ANS_TRAP;
+    assign o_decided_kind[e] = !decided_r[e] ? ANS_NONE : stop_intr ? ANS_INTR :
+        stop_trim ? ANS_TRIM : ANS_TRAP;
   end
 
   // Register the horizon when it moves
@@ -425,6 +442,13 @@ module avc_fault_horizon
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !answer_enable |->
       answered_nxt == answered_r && decided_nxt == decided_r);
 
+  a_hold_blocks_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_hold |-> !decide_valid);
+
+  a_irq_stop_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(|(irq_stop_hit & (~table_valid | decided_r | i_kill_mask))));
+
   a_decided_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(decided_r & ~answered_r)));
 
@@ -443,6 +467,10 @@ module avc_fault_horizon
 
     a_stop_within_evl :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |-> o_stop[e] <= i_entry[e].evl);
+
+    a_horizon_skips_interrupted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_valid && i_valid[e] &&
+        decided_r[e] && gen_stop[e].stop_intr |-> o_ans_stag != i_entry[e].stag);
 
     a_stop_holds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && decided_r[e] && !alloc_hit[e]

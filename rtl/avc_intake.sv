@@ -169,14 +169,15 @@ module avc_intake
   // In a full table the tail sits on the one slot that can retire, which is
   // the head or, while it is held, the reserved slot. The FU and lanes of the
   // presented instruction must have their clocks running.
-  logic [NUM_FUS-1:0] fu_mask;
+  logic [2**$bits(op_class_e)-1:0] class_running;
+  logic fu_ok;
   logic clocks_running;
 
-  always_comb begin
-    for (int f = 0; f < NUM_FUS; f++) begin
-      fu_mask[f] = i_disp.op_class == op_class_e'(f);
-    end
-  end
+  // Look up the FU clock with the class bits as mux selects
+  // A decode of the class is shared with loads of many register inputs, so
+  // it is kept off this path. Classes without an FU read as running.
+  assign class_running = {{(2 ** $bits(op_class_e) - NUM_FUS) {1'b1}}, i_fu_running};
+  assign fu_ok = class_running[i_disp.op_class];
 
   // Check the lanes at each EEW the thermometer reaches
   // This repeats the lane mask in a form that meets the running lanes early,
@@ -192,7 +193,7 @@ module avc_intake
         && ((i_disp.group_mode != GRP_SCALAR) || i_lane_running[0]);
   end
 
-  assign clocks_running = ((fu_mask & ~i_fu_running) == '0) && lanes_ok;
+  assign clocks_running = fu_ok && lanes_ok;
   assign o_disp_ready = i_rst_n && !i_drain && (!i_full || i_retire) && clocks_running;
   assign o_disp_tag = i_tail;
   assign o_alloc = i_disp_valid && o_disp_ready;
@@ -273,6 +274,19 @@ module avc_intake
       range_mask[group] = has_groups && (VL_W'(group) >= first_group) && (VL_W'(group) <= last_group);
     end
   end
+
+  logic [NUM_FUS-1:0] fu_mask;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUS; f++) begin
+      fu_mask[f] = i_disp.op_class == op_class_e'(f);
+    end
+  end
+
+  a_fu_lookup_matches_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_disp.op_class
+  ) |-> fu_ok == ((fu_mask & ~i_fu_running) == '0));
 
   a_dispatch_clocks_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> clocks_running);

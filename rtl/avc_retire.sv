@@ -11,9 +11,11 @@ module avc_retire
   import avc_pkg::answer_kind_e;
   import avc_pkg::ANS_TRAP;
   import avc_pkg::ANS_TRIM;
+  import avc_pkg::ANS_INTR;
   import avc_pkg::RET_COMPLETE;
   import avc_pkg::RET_TRAPPED;
   import avc_pkg::RET_TRIMMED;
+  import avc_pkg::RET_INTERRUPTED;
 #(
     parameter int NUM_ENTRIES = avc_pkg::NUM_ENTRIES,
     // verilator lint_off UNUSEDPARAM
@@ -52,8 +54,12 @@ module avc_retire
     input logic [FFLAGS_W-1:0] i_retire_fflags,
     input logic                i_retire_vxsat,
 
+    // Interrupt hold
+    input logic i_irq_hold,
+
     // Retirement
     output logic     o_retire,
+    output logic     o_retire_ready,
     output vcu_tag_t o_retire_tag,
     output logic     o_ret_valid,
     output retire_t  o_ret
@@ -96,13 +102,16 @@ module avc_retire
     end
   end
 
-  assign o_retire = |(ready & candidate_hit);
+  // Offer the retirement before the interrupt hold
+  // Dispatch applies the hold itself, so it reads this lightly loaded copy.
+  assign o_retire_ready = |(ready & candidate_hit);
+  assign o_retire = o_retire_ready && !i_irq_hold;
   assign o_retire_tag = candidate;
 
   // Build the retire record
-  // A trap keeps the dispatched vl and restarts at the stop, and a trim
-  // shortens vl to the stop. The stop of a decided entry lies below evl, so
-  // it fits vstart.
+  // A trap or an interrupt keeps the dispatched vl and restarts at the stop,
+  // and a trim shortens vl to the stop. The stop of a decided entry lies below
+  // evl, so it fits vstart.
   always_comb begin
     ret_nxt.stag = candidate_stag;
     ret_nxt.tag = candidate;
@@ -115,7 +124,7 @@ module avc_retire
       ret_nxt.outcome = RET_TRIMMED;
       ret_nxt.vl = candidate_stop;
     end else if (candidate_decided) begin
-      ret_nxt.outcome = RET_TRAPPED;
+      ret_nxt.outcome = (candidate_kind == ANS_INTR) ? RET_INTERRUPTED : RET_TRAPPED;
       ret_nxt.vstart  = candidate_stop[VSTART_W-1:0];
     end
   end
@@ -178,6 +187,9 @@ module avc_retire
 
   assign retire_hit = ready & candidate_hit;
 
+  a_hold_blocks_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_hold |-> !o_retire);
+
   a_one_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_hit));
 
@@ -202,7 +214,7 @@ module avc_retire
 
   a_decided_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retire && candidate_decided |-> candidate_kind inside {ANS_TRAP, ANS_TRIM}
+      o_retire && candidate_decided |-> candidate_kind inside {ANS_TRAP, ANS_TRIM, ANS_INTR}
       && candidate_stop < candidate_evl);
 
   a_record_follows_retire :

@@ -50,10 +50,9 @@ module avc_squash
     input logic        i_flush_valid,
     input scalar_tag_t i_flush_stag,
 
-    // Interrupt kill point
-    input logic     i_point_valid,
-    input vcu_tag_t i_point_tag,
-    input logic     i_point_inclusive,
+    // Interrupt kill
+    input logic                   i_point_valid,
+    input logic [NUM_ENTRIES-1:0] i_point_mask,
 
     // Kill
     output logic [NUM_ENTRIES-1:0] o_kill_mask,
@@ -80,18 +79,17 @@ module avc_squash
     $error("KILL_DRAIN must be at least one cycle");
   end
 
-  // Mark the entries younger than a point, or at and younger than it
+  // Mark the entries younger than a point
   // Ages are distances from the head, so a constant entry index leaves one
   // subtract of the point and a 4-bit compare per entry.
-  function automatic logic [NUM_ENTRIES-1:0] from_point(index_t point, logic inclusive,
-                                                        index_t head);
+  function automatic logic [NUM_ENTRIES-1:0] from_point(index_t point, index_t head);
     index_t point_age;
     index_t entry_age;
     logic [NUM_ENTRIES-1:0] suffix;
     point_age = point - head;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_age = index_t'(e) - head;
-      suffix[e] = (entry_age > point_age) || (inclusive && (entry_age == point_age));
+      suffix[e] = entry_age > point_age;
     end
     return suffix;
   endfunction
@@ -115,23 +113,20 @@ module avc_squash
   end
 
   // Kill past the trap point and the interrupt point
+  // The interrupt unit builds its mask from registered state ahead of the
+  // accept, which keeps its point off the kill paths.
   logic [NUM_ENTRIES-1:0] decide_suffix;
-  logic [NUM_ENTRIES-1:0] point_suffix;
   logic [NUM_ENTRIES-1:0] decide_mask;
   logic [NUM_ENTRIES-1:0] interrupt_mask;
   logic point_alloc;
 
   always_comb begin
     decide_suffix = '0;
-    point_suffix  = '0;
     if (i_decide_valid) begin
-      decide_suffix = from_point(i_decide_tag[ENTRY_BITS-1:0], 1'b0, head_index);
-    end
-    if (i_point_valid) begin
-      point_suffix = from_point(i_point_tag[ENTRY_BITS-1:0], i_point_inclusive, head_index);
+      decide_suffix = from_point(i_decide_tag[ENTRY_BITS-1:0], head_index);
     end
     decide_mask = decide_suffix & member;
-    interrupt_mask = point_suffix & member;
+    interrupt_mask = i_point_valid ? (i_point_mask & member) : '0;
   end
 
   // A dispatch in this cycle is younger than every table entry, so any point kill takes it.

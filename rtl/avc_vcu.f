@@ -10,4 +10,5 @@ avc_fault_horizon.sv
 avc_flag_merge.sv
 avc_retire.sv
 avc_power_ctrl.sv
+avc_irq_ctrl.sv
 avc_vcu.sv

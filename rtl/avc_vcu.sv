@@ -94,10 +94,7 @@ module avc_vcu
     output logic        o_flagq_settled,
 
     // Interrupts
-    // verilator lint_off UNUSEDSIGNAL
-    // Interrupts are taken by the interrupt unit, which is not part of this build.
     input  logic        i_irq_pending,
-    // verilator lint_on UNUSEDSIGNAL
     output logic        o_irq_accept_valid,
     output irq_accept_t o_irq_accept,
 
@@ -146,11 +143,12 @@ module avc_vcu
   logic [NUM_ENTRIES-1:0] cleared;
   logic [VL_W-1:0] frontier[NUM_ENTRIES];
   // verilator lint_off UNUSEDSIGNAL
-  // Nothing in this build reads the fault record bit, and the granted groups wait for the
-  // interrupt unit.
+  // Nothing in this build reads the fault record bit.
   logic [NUM_ENTRIES-1:0] fault_valid;
-  logic [MAX_GROUPS-1:0] granted_groups[NUM_ENTRIES];
   // verilator lint_on UNUSEDSIGNAL
+  logic [MAX_GROUPS-1:0] granted_groups[NUM_ENTRIES];
+  logic [VL_W-1:0] release_limit[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] released;
   logic [VL_W-1:0] fault_elem[NUM_ENTRIES];
   logic [CAUSE_W-1:0] fault_cause[NUM_ENTRIES];
   logic [TVAL_W-1:0] fault_tval[NUM_ENTRIES];
@@ -174,9 +172,20 @@ module avc_vcu
   logic [FFLAGS_W-1:0] retire_fflags;
   logic retire_vxsat;
   logic retire;
+  logic retire_ready;
   vcu_tag_t retire_tag;
   logic ret_valid;
   logic flagq_settled;
+
+  // Interrupts
+  logic irq_hold;
+  logic irq_release_hold;
+  logic irq_point_valid;
+  logic [NUM_ENTRIES-1:0] irq_point_mask;
+  logic irq_stop_valid;
+  vcu_tag_t irq_stop_tag;
+  logic [VL_W-1:0] irq_stop;
+  logic irq_accept_valid;
 
   // Power
   logic [NUM_FUS-1:0] fu_running;
@@ -213,6 +222,7 @@ module avc_vcu
     end
   end
 
+  // Hold dispatch in the drain window and in an interrupt's hold and accept cycles
   avc_intake #(
       .NUM_ENTRIES(NUM_ENTRIES),
       .VLEN       (VLEN),
@@ -228,8 +238,8 @@ module avc_vcu
       .o_disp_tag    (o_disp_tag),
       .i_full        (full),
       .i_tail        (tail),
-      .i_retire      (retire),
-      .i_drain       (drain),
+      .i_retire      (retire_ready),
+      .i_drain       (drain || irq_hold),
       .i_fu_running  (fu_running),
       .i_lane_running(lane_running),
       .o_alloc       (alloc),
@@ -238,6 +248,7 @@ module avc_vcu
       .o_error       (intake_error)
   );
 
+  // Forget the stored horizon at an interrupt accept as at a trap decision
   avc_op_table #(
       .NUM_ENTRIES(NUM_ENTRIES),
       .VLEN       (VLEN),
@@ -254,7 +265,7 @@ module avc_vcu
       .i_retire_tag    (retire_tag),
       .i_kill_mask     (kill_mask),
       .i_kill_dispatch (kill_dispatch),
-      .i_decide_valid  (decide_valid),
+      .i_decide_valid  (decide_valid || irq_accept_valid),
       .i_decided       (decided),
       .i_finished      (finished),
       .i_release_done  (release_done),
@@ -292,9 +303,8 @@ module avc_vcu
       .i_decide_tag        (decide_tag),
       .i_flush_valid       (i_flush_valid),
       .i_flush_stag        (i_flush_stag),
-      .i_point_valid       (1'b0),
-      .i_point_tag         ('0),
-      .i_point_inclusive   (1'b0),
+      .i_point_valid       (irq_point_valid),
+      .i_point_mask        (irq_point_mask),
       .o_kill_mask         (kill_mask),
       .o_kill_other        (kill_other),
       .o_kill_dispatch     (kill_dispatch),
@@ -368,37 +378,41 @@ module avc_vcu
       .MAX_GROUPS (MAX_GROUPS),
       .MAX_ELEMS  (MAX_ELEMS)
   ) u_write_grant (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_test_en       (i_test_en),
-      .i_alloc         (alloc),
-      .i_alloc_tag     (alloc_tag),
-      .i_alloc_entry   (alloc_entry),
-      .i_valid         (valid),
-      .i_resolved      (resolved),
-      .i_entry         (entry),
-      .i_head          (head),
-      .i_kill_mask     (kill_other),
-      .i_retire        (retire),
-      .i_drain         (drain),
-      .i_cleared       (cleared),
-      .i_frontier      (frontier),
-      .i_decided       (decided),
-      .i_stop          (stop),
-      .i_reserved_valid(reserved_valid),
-      .i_reserved_tag  (reserved_tag),
-      .i_wr_req_valid  (i_wr_req_valid),
-      .i_wr_req        (wr_req),
-      .o_wr_grant      (wr_grant),
-      .o_wr_elem_limit (wr_elem_limit),
-      .o_granted_groups(granted_groups),
-      .o_keep_groups   (keep_groups),
-      .o_owed_groups   (owed_groups),
-      .o_rel_valid     (rel_valid),
-      .o_rel           (o_rel),
-      .o_release_done  (release_done),
-      .o_err_free      (grant_err_free),
-      .o_err_range     (grant_err_range)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_test_en         (i_test_en),
+      .i_alloc           (alloc),
+      .i_alloc_tag       (alloc_tag),
+      .i_alloc_entry     (alloc_entry),
+      .i_valid           (valid),
+      .i_resolved        (resolved),
+      .i_entry           (entry),
+      .i_head            (head),
+      .i_kill_mask       (kill_other),
+      .i_retire          (retire),
+      .i_drain           (drain),
+      .i_cleared         (cleared),
+      .i_frontier        (frontier),
+      .i_decided         (decided),
+      .i_stop            (stop),
+      .i_reserved_valid  (reserved_valid),
+      .i_reserved_tag    (reserved_tag),
+      .i_irq_hold        (irq_hold),
+      .i_irq_release_hold(irq_release_hold),
+      .i_wr_req_valid    (i_wr_req_valid),
+      .i_wr_req          (wr_req),
+      .o_wr_grant        (wr_grant),
+      .o_wr_elem_limit   (wr_elem_limit),
+      .o_granted_groups  (granted_groups),
+      .o_keep_groups     (keep_groups),
+      .o_owed_groups     (owed_groups),
+      .o_rel_valid       (rel_valid),
+      .o_rel             (o_rel),
+      .o_release_done    (release_done),
+      .o_release_limit   (release_limit),
+      .o_released        (released),
+      .o_err_free        (grant_err_free),
+      .o_err_range       (grant_err_range)
   );
 
   avc_fault_horizon #(
@@ -424,6 +438,10 @@ module avc_vcu
       .i_fault_elem     (fault_elem),
       .i_fault_cause    (fault_cause),
       .i_fault_tval     (fault_tval),
+      .i_irq_hold       (irq_hold),
+      .i_irq_stop_valid (irq_stop_valid),
+      .i_irq_stop_tag   (irq_stop_tag),
+      .i_irq_stop       (irq_stop),
       .o_decide_valid   (decide_valid),
       .o_decide_tag     (decide_tag),
       .o_answered       (answered),
@@ -485,10 +503,44 @@ module avc_vcu
       .i_stop          (stop),
       .i_retire_fflags (retire_fflags),
       .i_retire_vxsat  (retire_vxsat),
+      .i_irq_hold      (irq_hold),
       .o_retire        (retire),
+      .o_retire_ready  (retire_ready),
       .o_retire_tag    (retire_tag),
       .o_ret_valid     (ret_valid),
       .o_ret           (o_ret)
+  );
+
+  avc_irq_ctrl #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .VLEN       (VLEN),
+      .MAX_GROUPS (MAX_GROUPS),
+      .MAX_ELEMS  (MAX_ELEMS)
+  ) u_irq_ctrl (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_test_en       (i_test_en),
+      .i_irq_pending   (i_irq_pending),
+      .o_accept_valid  (irq_accept_valid),
+      .o_accept        (o_irq_accept),
+      .i_valid         (valid),
+      .i_entry         (entry),
+      .i_head          (head),
+      .i_reserved_valid(reserved_valid),
+      .i_decided       (decided),
+      .i_stop          (stop),
+      .i_decide_valid  (decide_valid),
+      .i_kill_mask     (kill_other),
+      .i_granted_groups(granted_groups),
+      .i_release_limit (release_limit),
+      .i_released      (released),
+      .o_hold          (irq_hold),
+      .o_release_hold  (irq_release_hold),
+      .o_point_valid   (irq_point_valid),
+      .o_point_mask    (irq_point_mask),
+      .o_stop_valid    (irq_stop_valid),
+      .o_stop_tag      (irq_stop_tag),
+      .o_stop          (irq_stop)
   );
 
   avc_power_ctrl #(
@@ -537,10 +589,6 @@ module avc_vcu
 
   assign o_err_status = err_status_r;
 
-  // Tie off interrupts
-  assign o_irq_accept_valid = 1'b0;
-  assign o_irq_accept = '0;
-
   // Gate valid outputs in reset
   // Registered valids can still be high in the first reset cycle, so every
   // valid and grant at the port is masked by reset.
@@ -552,6 +600,7 @@ module avc_vcu
   assign o_kill_mask = broadcast_mask;
   assign o_rel_valid = rel_valid && i_rst_n;
   assign o_flagq_settled = flagq_settled && i_rst_n;
+  assign o_irq_accept_valid = irq_accept_valid && i_rst_n;
 
   // Count the flops clocked in this cycle
   // The testbench reads both sums for the idle target. The top's own flops are
@@ -567,11 +616,11 @@ module avc_vcu
   assign total_flops = UNGATED_FLOPS + u_intake.total_flops + u_op_table.total_flops +
       u_squash.total_flops + u_completion.total_flops + u_xlate_track.total_flops +
       u_write_grant.total_flops + u_fault_horizon.total_flops + u_flag_merge.total_flops +
-      u_retire.total_flops + u_power_ctrl.total_flops;
+      u_retire.total_flops + u_power_ctrl.total_flops + u_irq_ctrl.total_flops;
   assign enabled_flops = UNGATED_FLOPS + u_intake.enabled_flops + u_op_table.enabled_flops +
       u_squash.enabled_flops + u_completion.enabled_flops + u_xlate_track.enabled_flops +
       u_write_grant.enabled_flops + u_fault_horizon.enabled_flops + u_flag_merge.enabled_flops +
-      u_retire.enabled_flops + u_power_ctrl.enabled_flops;
+      u_retire.enabled_flops + u_power_ctrl.enabled_flops + u_irq_ctrl.enabled_flops;
 `endif
 
   // Assertions
@@ -654,6 +703,13 @@ module avc_vcu
 
   a_grant_resolved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_unresolved == '0);
+
+  a_irq_hold_stops_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_hold |-> !(|wr_grant) && !retire &&
+      !o_disp_ready && !decide_valid);
+
+  a_irq_hold_stops_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_hold |-> !rel_valid);
 
   a_err_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> &(o_err_status | ~$past(

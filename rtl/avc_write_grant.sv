@@ -57,6 +57,10 @@ module avc_write_grant
     input logic i_reserved_valid,
     input vcu_tag_t i_reserved_tag,
 
+    // Interrupt hold
+    input logic i_irq_hold,
+    input logic i_irq_release_hold,
+
     // Write requests
     input logic [NUM_FUS-1:0] i_wr_req_valid,
     input write_req_t i_wr_req[NUM_FUS],
@@ -72,6 +76,8 @@ module avc_write_grant
     output logic o_rel_valid,
     output release_t o_rel,
     output logic [NUM_ENTRIES-1:0] o_release_done,
+    output logic [VL_W-1:0] o_release_limit[NUM_ENTRIES],
+    output logic [NUM_ENTRIES-1:0] o_released,
 
     // Protocol errors
     output logic o_err_free,
@@ -150,6 +156,7 @@ module avc_write_grant
   logic [NUM_ENTRIES-1:0] release_pick;
   logic [VL_W-1:0] release_target[NUM_ENTRIES];
   logic [VL_W-1:0] release_limit_r[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] released_r;
   logic [NUM_ENTRIES-1:0] release_done;
   release_t release_nxt;
   logic rel_valid_r;
@@ -243,7 +250,7 @@ module avc_write_grant
       group = i_wr_req[f].group[GROUP_INDEX_W-1:0];
       group_exists = {1'b0, i_wr_req[f].group} < (GROUP_W + 1)'(MAX_GROUPS);
       o_wr_grant[f] = i_wr_req_valid[f] && group_exists && group_ok[group] &&
-          fields[i_wr_req[f].field];
+          fields[i_wr_req[f].field] && !i_irq_hold;
       req_free[f] = i_wr_req_valid[f] && !entry_valid;
       req_outside[f] = i_wr_req_valid[f] && entry_valid &&
           !(group_exists && group_in[group] && fields[i_wr_req[f].field]);
@@ -381,7 +388,8 @@ module avc_write_grant
     release_nxt = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       release_pick[e] = i_valid[e] && store[e] && i_resolved[e] && !release_done[e] &&
-          release_older_done[e] && (release_target[e] > release_limit_r[e]) && !i_kill_mask[e];
+          release_older_done[e] && (release_target[e] > release_limit_r[e]) && !i_kill_mask[e] &&
+          !i_irq_release_hold;
       if (release_pick[e]) begin
         release_nxt.tag   = vcu_tag_t'(e);
         release_nxt.limit = release_target[e];
@@ -390,12 +398,16 @@ module avc_write_grant
   end
 
   // Track the release limit of every store
+  // Every entry starts at its vstart, and the flag records a store's first
+  // release. A slot is never picked in its dispatch cycle, so the pick alone
+  // sets or clears the flag.
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_release
     logic gclk;
     logic [VL_W-1:0] limit;
+    logic released;
 
     avc_clock_gate #(
-        .FLOPS(VL_W)
+        .FLOPS(VL_W + 1)
     ) u_release_gate (
         .i_clk    (i_clk),
         .i_enable (alloc_hit[e] || release_pick[e]),
@@ -409,12 +421,16 @@ module avc_write_grant
       end else begin
         limit <= release_target[e];
       end
+      released <= release_pick[e];
     end
 
     assign release_limit_r[e] = limit;
+    assign released_r[e] = released;
   end
 
   assign o_release_done = release_done;
+  assign o_release_limit = release_limit_r;
+  assign o_released = released_r;
 
   // Register the release update
   always_ff @(posedge i_clk) begin
@@ -513,6 +529,10 @@ module avc_write_grant
   a_store_retires_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> |(retire_hit & release_done));
 
+  a_hold_blocks_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_irq_hold || i_irq_release_hold |-> release_pick == '0);
+
   a_reserved_blocks_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserved_valid |->
       !(|(release_pick & ~reserved_hit)));
@@ -530,6 +550,9 @@ module avc_write_grant
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] |->
         !i_decided[req_entry[f]] || below_stop[req_entry[f]][i_wr_req[f].group[GROUP_INDEX_W-1:0]]);
 
+    a_hold_blocks_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_hold |-> !o_wr_grant[f]);
+
     a_reserved_blocks_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] && i_reserved_valid |->
         i_wr_req[f].tag == i_reserved_tag);
@@ -545,6 +568,10 @@ module avc_write_grant
     a_release_below_stop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] && store[e] |->
         release_limit_r[e] <= i_stop[e] || !i_decided[e]);
+
+    a_released_above_vstart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |->
+        released_r[e] == (release_limit_r[e] > VL_W'(i_entry[e].vstart)));
 
     a_owed_within_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[e] |->
