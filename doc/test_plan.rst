@@ -87,6 +87,33 @@ Top-level tests
        wake-hint timing, lanes for narrowing, gather and indexed instructions
        at short vl after idle, reset in mid-handshake, and illegal
        acknowledges
+   * - Interrupt requests
+     - ``irq_behind_reduction``, ``irq_behind_long_vadd``,
+       ``irq_behind_partial_load``, ``irq_behind_vfmacc_stream``,
+       ``irq_empty_table``, ``irq_reset``, ``irq_horizon_forget``
+     - The accept three cycles after the rise behind each kind of
+       instruction and with an empty table, arming only after a low level,
+       a level lowered during the hold, reset with the level high, and
+       reused tags that wait for a new horizon after the accept
+   * - Interrupt points
+     - ``irq_vmacc_stop``, ``irq_load_trap_first``, ``irq_reduction_after``,
+       ``irq_no_stop``, ``irq_store_point``, ``irq_segment_point``
+     - An LMUL=8 vmacc stopped after group 2 while group 2 is outstanding,
+       a load with a decided fault at 40 that retires trapped before the
+       request starts, a reduction accepted with the after flag,
+       ``vcompress.vm`` and ``viota.m`` never stopped, stores stopped at
+       their release limit and segment accesses at an element group, with
+       the owed groups, the reserved slot and the retire record
+   * - Interrupts with traps and flushes
+     - ``irq_with_trap``, ``irq_with_flush``, ``irq_random_mix``
+     - A fault that settles in the start cycle or in a hold cycle, a trap
+       flushed while the request waits, flushes in the start, hold and accept
+       cycles, and random traffic with interrupts, traps, trims and flushes
+   * - Interrupt latency
+     - ``irq_latency``
+     - Cycles from the rise of ``i_irq_pending`` to the accept behind
+       arithmetic that is neither a reduction nor a memory access, printed by
+       the test, which fails above 12
 
 The translation tracker has a bench of its own, ``tb_xlate_track``, with its
 own model of the element bitmaps, the frontier and the fault record.
@@ -94,32 +121,3 @@ own model of the element bitmaps, the frontier and the fault record.
 ``make replay`` runs bare-metal RVV programs under QEMU and replays their
 logged instruction streams and fault points into the block, which must match
 the logged vstart, vl, fflags and vxsat.
-
-Planned tests
--------------
-
-The cases below belong to logic that is not built yet. Each is written
-against the rules already fixed in the interface specification.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Expected
-   * - Interrupt behind an LMUL=8 vmacc whose group 2 is still outstanding
-       at the accept
-     - No grant of group 3 or above after the accept, retirement with
-       vstart at group 3
-   * - Interrupt behind a load with a settled fault at element 40 and granted
-       groups 0 and 1
-     - Accept with vstart 40, never 64
-   * - Interrupt with a reduction as the youngest written entry, followed by
-       an unresolved branch and a vadd
-     - Accept after the reduction, with its scalar tag and the after flag,
-       and every younger entry killed
-   * - Interrupt behind vcompress.vm and viota.m with groups granted
-     - Never stopped mid-instruction
-   * - Interrupt behind a long vadd with a younger writer, behind a partly
-       translated load, behind a stream of resolved vfmaccs, with an empty
-       table, together with a trap and with a flush
-     - Accept within 12 cycles behind arithmetic, the older event wins

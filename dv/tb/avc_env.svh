@@ -91,6 +91,7 @@ class avc_env;
     foreach (fu[i]) fu[i].cycle = cycle;
     if (reset_left > 0) begin
       in.rst_n = 1'b0;
+      in.irq_pending = scalar.irq_level;
       reset_left--;
       if (reset_left == 0 && knobs.dispatch_after_reset) scalar.force_dispatch = 1'b1;
     end else begin
@@ -175,6 +176,8 @@ class avc_env;
              scalar.queries_done);
     monitor.report();
     $display("stats: %s", model.trap_counts());
+    $display("stats: %s, scalar raises %0d drops %0d accepts %0d resumed %0d", model.irq_counts(),
+             scalar.irq_raises, scalar.irq_drops, scalar.irq_accepts, scalar.irq_resumed);
     $display("stats: scalar branches %0d flushes %0d refetched %0d resumed %0d (past vl %0d) wake hints %0d, LSU fault plans %0d fault reports %0d junk %0d",
              scalar.branches, scalar.flushes, scalar.refetched, scalar.resumed, scalar.resumed_past_vl, scalar.hints_sent,
              lsu.fault_plans, lsu.fault_reports, lsu.junk_sent);

@@ -65,11 +65,16 @@ class avc_fu_model;
     end
   endfunction
 
+  // Held by the whole instruction, or from a position in its request order on
+  function bit held_job(avc_fu_job job);
+    return job.instr.hold_requests || job.order >= job.instr.hold_from;
+  endfunction
+
   // Oldest ready job, or a random ready one
   function avc_fu_job pick();
     int ready[$];
     foreach (waiting[i])
-      if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests) ready.push_back(i);
+      if (waiting[i].ready_cycle <= cycle && !held_job(waiting[i])) ready.push_back(i);
     if (ready.size() == 0) return null;
     if (chance(int'(knobs.fu_oldest_pct))) begin
       int oldest = ready[0];
@@ -86,7 +91,7 @@ class avc_fu_model;
 
   function bit older_ready(avc_fu_job job);
     foreach (waiting[i])
-      if (waiting[i].ready_cycle <= cycle && !waiting[i].instr.hold_requests && older_job(waiting[i], job))
+      if (waiting[i].ready_cycle <= cycle && !held_job(waiting[i]) && older_job(waiting[i], job))
         return 1'b1;
     return 1'b0;
   endfunction
@@ -187,7 +192,8 @@ class avc_fu_model;
     window_end = -1;
   endfunction
 
-  // Drop the jobs of killed tags on the broadcast, and the groups at or above a stop on the event
+  // Drop the jobs of killed tags on the broadcast, and the groups at or above a stop on the event or the
+  // interrupt accept
   function void squash(avc_out_t out);
     if (out.kill_valid === 1'b1) begin
       logic [NUM_ENTRIES-1:0] mask = out.kill_mask;
@@ -216,6 +222,23 @@ class avc_fu_model;
           dropped_jobs++;
         end
       if (request != null && request.tag == tag && above_stop(request, stop)) begin
+        forget_order(request);
+        request = null;
+      end
+    end
+
+    // The accept names its point by scalar tag. A point at the head that no entry has written is
+    // killed whole, so treating its own vstart as the stop only drops requests a cycle early.
+    if (out.irq_accept_valid === 1'b1 && !out.irq_accept.idle && !out.irq_accept.after) begin
+      scalar_tag_t stag = out.irq_accept.stag;
+      int stop = int'(out.irq_accept.vstart);
+      for (int i = waiting.size() - 1; i >= 0; i--)
+        if (waiting[i].instr.stag == stag && above_stop(waiting[i], stop)) begin
+          forget_order(waiting[i]);
+          waiting.delete(i);
+          dropped_jobs++;
+        end
+      if (request != null && request.instr.stag == stag && above_stop(request, stop)) begin
         forget_order(request);
         request = null;
       end

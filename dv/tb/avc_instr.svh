@@ -30,6 +30,7 @@ class avc_instr;
   int cpl_order[$];
   logic [5:0] cpl_flags[$];
   bit hold_requests;
+  int hold_from = NEVER;
 
   // Fault plan for the load-store unit model
   int fault_elem = -1;
@@ -70,6 +71,10 @@ class avc_instr;
   avc_instr refetch;
   avc_instr refetched_from;
   avc_instr resume_after;
+
+  // Interrupt accept that named this instruction as its point
+  int irq_cycle = -1;
+  irq_accept_t irq_accept;
 
   function bit is_memory();
     return is_memory_class(op_class);

@@ -54,6 +54,18 @@ class avc_knobs;
   // Functional-unit request order, off unless a test sets it
   bit fu_age_order;
 
+  // Interrupts, off unless a test sets them. A raise waits irq_gap cycles after the last accept,
+  // then comes with irq_pct a cycle, in busy placement only once irq_busy_min instructions are in
+  // flight. irq_drop_pct lowers a raised level early, and irq_linger_max keeps it high after the accept.
+  int irq_pct;
+  int irq_gap_min = 1;
+  int irq_gap_max = 40;
+  int irq_busy_pct;
+  int irq_busy_min = 4;
+  int irq_drop_pct;
+  int irq_linger_max;
+  bit no_stop_off;
+
   // Run control, set by the test
   int num_instrs = 2000;
   bit random_traffic = 1'b1;

@@ -261,6 +261,16 @@ class avc_lsu_model;
     end
     if (out.ans_event_valid === 1'b1)
       for (int i = jobs.size() - 1; i >= 0; i--) if (jobs[i].tag == out.ans_event.tag) jobs.delete(i);
+
+    // Nothing for the entry an interrupt accept names after the accept cycle
+    if (out.irq_accept_valid === 1'b1 && !out.irq_accept.idle && !out.irq_accept.after) begin
+      for (int i = jobs.size() - 1; i >= 0; i--) if (jobs[i].instr.stag == out.irq_accept.stag) jobs.delete(i);
+      for (int i = inject_instrs.size() - 1; i >= 0; i--)
+        if (inject_instrs[i].stag == out.irq_accept.stag) begin
+          inject_instrs.delete(i);
+          inject_steps.delete(i);
+        end
+    end
   endfunction
 
   // Translations for killed tags inside the drain window

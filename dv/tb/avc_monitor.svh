@@ -59,6 +59,10 @@ class avc_monitor;
     if (out.ret_valid)
       line = {line, $sformatf(" ret tag %0d stag %0d %s", out.ret.tag, out.ret.stag, out.ret.outcome.name())};
     if (in.flagq_valid) line = {line, $sformatf(" query %0d", in.flagq_stag)};
+    if (in.irq_pending) line = {line, " irq"};
+    if (out.irq_accept_valid)
+      line = {line, $sformatf(" accept stag %0d after %b idle %b vstart %0d", out.irq_accept.stag,
+                              out.irq_accept.after, out.irq_accept.idle, out.irq_accept.vstart)};
     if (out.flagq_settled) line = {line, " settled"};
     if (line != "") $display("trace %0d:%s", cycle, line);
   endfunction

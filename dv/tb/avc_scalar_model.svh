@@ -56,6 +56,19 @@ class avc_scalar_model;
   int resumed;
   int resumed_past_vl;
 
+  // Interrupt level, held until the accept and perhaps a little after it, or kept by a test
+  bit irq_level;
+  bit irq_keep;
+  bit irq_busy_wait;
+  int irq_next;
+  int irq_linger;
+  int irq_raises;
+  int irq_drops;
+  int irq_accepts;
+  int irq_resumed;
+  irq_accept_t irq_seen[$];
+  int irq_seen_cycle[$];
+
   function new(avc_knobs knobs, avc_scoreboard sb);
     this.knobs = knobs;
     this.sb = sb;
@@ -143,7 +156,7 @@ class avc_scalar_model;
     kind = urange(0, 99);
 
     // Reductions and compress on the permute unit
-    if (cls == FU_PERM && kind < 30) begin
+    if (cls == FU_PERM && kind < 30 && !knobs.no_stop_off) begin
       instr.group_mode = GRP_SINGLE;
       instr.no_stop = 1'b1;
       instr.flag_fp = chance(int'(knobs.flag_pct));
@@ -151,7 +164,7 @@ class avc_scalar_model;
       instr.update();
       return instr;
     end
-    if (cls == FU_PERM && kind < 40) begin
+    if (cls == FU_PERM && kind < 40 && !knobs.no_stop_off) begin
       instr.no_stop = 1'b1;
       instr.vl = pick_vl(vlmax_of(instr.eew, pick_lmul(3)));
       instr.update();
@@ -187,7 +200,7 @@ class avc_scalar_model;
     end
 
     // viota.m
-    if (cls == FU_ALU && kind < 29) begin
+    if (cls == FU_ALU && kind < 29 && !knobs.no_stop_off) begin
       instr.no_stop = 1'b1;
       instr.vl = pick_vl(vlmax_of(instr.eew, pick_lmul(3)));
       instr.update();
@@ -393,6 +406,125 @@ class avc_scalar_model;
     if (!query_on) query_presented = 0;
 
     drive_flush(in);
+    drive_irq(in);
+  endfunction
+
+  // Raise the level from the next driven cycle; it stays high until the accept
+  function void raise_irq();
+    if (!irq_level) irq_raises++;
+    irq_level = 1'b1;
+    irq_linger = 0;
+  endfunction
+
+  function void lower_irq();
+    irq_level = 1'b0;
+  endfunction
+
+  // Random interrupts by the knobs; none of this draws a random number while they are off
+  function void drive_irq(ref avc_in_t in);
+    if (knobs.irq_pct > 0) begin
+      if (irq_level && irq_linger > 0) begin
+        irq_linger--;
+        if (irq_linger == 0) irq_level = 1'b0;
+      end else if (irq_level && knobs.irq_drop_pct > 0 && chance(knobs.irq_drop_pct)) begin
+        irq_level = 1'b0;
+        irq_drops++;
+        irq_next = cycle + urange(knobs.irq_gap_min, knobs.irq_gap_max);
+      end else if (!irq_level && cycle >= irq_next && chance(knobs.irq_pct)) begin
+        if (!irq_busy_wait) irq_busy_wait = chance(knobs.irq_busy_pct);
+        if (!irq_busy_wait || inflight.size() >= knobs.irq_busy_min) begin
+          irq_busy_wait = 1'b0;
+          raise_irq();
+        end
+      end
+    end
+    in.irq_pending = irq_level;
+  endfunction
+
+  // Take the interrupt at the accepted point: the point and older instructions stay, a stopped point
+  // resumes at its vstart, and the killed ones are fetched again under the tags after the point
+  function void take_interrupt(irq_accept_t accept);
+    avc_instr point;
+    avc_instr killed[$];
+    avc_instr pending[$];
+    avc_instr order[$];
+    scalar_tag_t base;
+    bit inclusive;
+    int keep;
+    irq_accepts++;
+    irq_seen.push_back(accept);
+    irq_seen_cycle.push_back(cycle);
+
+    // Lower the level, or keep it a while so that the block must see it low before it arms again
+    if (knobs.irq_pct > 0) begin
+      irq_linger = knobs.irq_linger_max > 0 ? urange(0, knobs.irq_linger_max) : 0;
+      if (irq_linger == 0) irq_level = 1'b0;
+      irq_next = cycle + urange(knobs.irq_gap_min, knobs.irq_gap_max);
+    end else if (!irq_keep) begin
+      irq_level = 1'b0;
+    end
+
+    if (accept.idle) begin
+      horizon_valid = 1'b0;
+      return;
+    end
+    foreach (inflight[i])
+      if (inflight[i].stag == accept.stag) point = inflight[i];
+    if (point == null) begin
+      sb.fail($sformatf("interrupt accept names stag %0d, which the scalar core has not in flight", accept.stag));
+      return;
+    end
+
+    // A head that nothing wrote keeps its vstart; a stopped point has written below its stop
+    inclusive = !accept.after && int'(accept.vstart) == point.vstart;
+
+    // The block forgot its horizon, so the tags after the point can be given again. A point that has
+    // written is resolved, and so is everything older, which keeps branch points off the survivors.
+    horizon_valid = !inclusive;
+    horizon = point.stag;
+    foreach (inflight[i]) if (inflight[i] == point) keep = inclusive ? i : i + 1;
+    while (inflight.size() > keep) killed.push_front(inflight.pop_back());
+    base = inclusive ? point.stag : stag_add(point.stag, 1);
+    if (inflight.size() > 0)
+      base = younger(base, stag_add(inflight[inflight.size() - 1].stag, inflight[inflight.size() - 1].stag_gap));
+    if (branch_valid && !stag_older(branch_tag, base)) branch_valid = 1'b0;
+
+    if (current != null) pending.push_back(current);
+    foreach (stream[i]) pending.push_back(stream[i]);
+    current = null;
+    stream.delete();
+    for (int i = query_tags.size() - 1; i >= 0; i--) begin
+      bit gone = query_owner[i] != null && !query_owner[i].dispatched;
+      foreach (killed[j]) if (query_owner[i] == killed[j]) gone = 1'b1;
+      if (gone) begin
+        query_tags.delete(i);
+        query_owner.delete(i);
+      end
+    end
+    next_stag = base;
+
+    // Resume the stopped point after the handler
+    if (!accept.after && !inclusive && resume) begin
+      avc_instr copy = point.clone();
+      copy.vstart = int'(accept.vstart);
+      copy.update();
+      if (resume_wait || chance(knobs.resume_wait_pct)) copy.resume_after = point;
+      point.refetch = copy;
+      order.push_back(copy);
+      irq_resumed++;
+    end
+    if (refetch)
+      foreach (killed[i]) begin
+        avc_instr copy = killed[i].clone();
+        killed[i].refetch = copy;
+        order.push_back(copy);
+        refetched++;
+      end
+    foreach (pending[i]) begin
+      if (pending[i].resume_after != null && pending[i].resume_after.squashed) continue;
+      order.push_back(pending[i]);
+    end
+    foreach (order[i]) push(order[i]);
   endfunction
 
   // Hint the next instruction once it is due within the lead, as decode does
@@ -503,6 +635,7 @@ class avc_scalar_model;
     scalar_tag_t base;
     scalar_tag_t floor;
     bit have_base;
+    if (out.irq_accept_valid === 1'b1) take_interrupt(out.irq_accept);
     if (!flushed && !killed_any && !event_on) return;
 
     // Killed instructions leave the in-flight list

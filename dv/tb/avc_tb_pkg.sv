@@ -22,5 +22,6 @@ package avc_tb_pkg;
   `include "avc_replay_tests.svh"
   `include "avc_commit_tests.svh"
   `include "avc_power_tests.svh"
+  `include "avc_irq_tests.svh"
 
 endpackage

@@ -15,7 +15,48 @@ class avc_kill_rec;
   logic [NUM_ENTRIES-1:0] mask;
   bit by_trap;
   bit by_flush;
+  bit by_irq;
   avc_instr instrs[$];
+endclass
+
+// Interrupt point cases, in the order of the point table
+typedef enum int {
+  IRQ_STOP,
+  IRQ_AFTER,
+  IRQ_HEAD,
+  IRQ_IDLE
+} avc_irq_case_e;
+
+// One interrupt request from its start to its accept or cancellation
+class avc_irq_rec;
+  int rise = NEVER;
+  int start;
+  int accept = -1;
+  int cancel = -1;
+  avc_irq_case_e point_case;
+  avc_entry point;
+  avc_instr instr;
+  int stop;
+  int kill_seq;
+  irq_accept_t expected;
+  irq_accept_t seen;
+  logic [NUM_ENTRIES-1:0] kill_mask;
+  bit plain;
+  bit merged_flush;
+  int latency = -1;
+  int waited_stopped;
+  int waited_event;
+  int after_accept = NEVER;
+
+  function string describe();
+    return $sformatf("request started %0d, %s%s", start, point_case.name(),
+                     point != null ? $sformatf(" at %s, stop %0d", point.name(), stop) : "");
+  endfunction
+
+  function string wait_text();
+    return $sformatf("raised in %0d, %0d cycles after the last accept, waited %0d cycles on a stopped entry and %0d on an event, accepted in %0d",
+                     rise, after_accept, waited_stopped, waited_event, accept);
+  endfunction
 endclass
 
 class avc_trap_entry extends avc_entry;
@@ -36,6 +77,9 @@ class avc_trap_entry extends avc_entry;
   int trigger = -NEVER;
   logic [MAX_GROUPS-1:0] owed;
   bit late_event;
+
+  // From this cycle a request at or above the stop, or a translation report, is a testbench error
+  int quiet_from = NEVER;
 
   // Reserved slot, from the model's view of head, resolution and decision
   int head_since;
@@ -367,9 +411,44 @@ class avc_trap_model extends avc_ref_model;
   // Clock-enable requests and the dispatch clock condition
   avc_power_model power;
 
+  // Interrupt requests: the one under way, the one accepted in the cycle being checked, the hold and
+  // accept cycles seen so far, and the level that waits for an accept
+  bit irq_armed;
+  avc_irq_rec irq_live;
+  avc_irq_rec irq_accepting;
+  avc_irq_rec irqs[$];
+  bit irq_hold[int];
+  int irq_wait_since;
+  bit irq_wait_plain;
+  int irq_wait_stopped;
+  int irq_wait_event;
+  int irq_last_accept;
+
+  // Interrupt counts for the tests
+  int irq_case_count[4];
+  int irq_cancels;
+  int irq_kill_count;
+  int irq_merged_flushes;
+  int irq_horizon_drops;
+  int irq_wait_cycles;
+  int irq_max_latency = -1;
+  int irq_max_plain_latency = -1;
+
+  // Work that was due in hold and accept cycles, so that the checks there are seen to bite
+  int irq_held_requests;
+  int irq_held_dispatches;
+  int irq_held_retires;
+  int irq_held_decisions;
+  int irq_held_releases;
+  int irq_reserved_waits;
+  bit irq_dropped_valid;
+  scalar_tag_t irq_dropped_horizon;
+  int irq_covered_dispatches;
+
   function new(avc_scoreboard sb);
     super.new(sb);
     power = new(this);
+    clear_trap_state();
   endfunction
 
   function avc_trap_entry at(int index);
@@ -397,6 +476,12 @@ class avc_trap_model extends avc_ref_model;
     reserved_valid = 1'b0;
     event_entry = null;
     flush_ok = 1'b0;
+    irq_armed = 1'b1;
+    irq_live = null;
+    irq_accepting = null;
+    irq_hold.delete();
+    irq_wait_since = NEVER;
+    irq_last_accept = -NEVER;
   endfunction
 
   function bit in_window(int cycle);
@@ -439,6 +524,7 @@ class avc_trap_model extends avc_ref_model;
                            bit cut);
     sb.cycle = cycle;
     check_outputs(cycle, out);
+    check_irq_accept(cycle, out);
     check_settled(cycle, out);
     expect_settled(cycle, in, out);
     check_chain(cycle, out);
@@ -452,6 +538,7 @@ class avc_trap_model extends avc_ref_model;
     apply_xlate(cycle, in);
     if (!cut) begin
       decide(cycle, in, out, next);
+      irq_request(cycle, in);
       check_retire(cycle, next);
     end
     apply_completions(cycle, in);
@@ -460,9 +547,10 @@ class avc_trap_model extends avc_ref_model;
     if (!cut) apply_kill(cycle, next);
     track_release_ready(cycle);
     track_reserved(cycle);
+    irq_track(cycle, in, cut);
   endfunction
 
-  // Error status, and the interrupt accept that stays low until interrupts are built
+  // Error status
   function void check_outputs(int cycle, avc_out_t out);
     logic [ERR_W-1:0] allowed;
     allowed = expect_err_bits & err_predicted;
@@ -472,7 +560,6 @@ class avc_trap_model extends avc_ref_model;
       if (err_predicted[b] && cycle > err_cycle[b] + 3 && out.err_status[b] !== 1'b1)
         sb.fail($sformatf("o_err_status bit %0d not set after the illegal input in cycle %0d", b,
                           err_cycle[b]));
-    sb.check(out.irq_accept_valid === 1'b0, "o_irq_accept_valid high");
   endfunction
 
   // Ready when a slot is free or the retiring entry frees one, no drain window is open and
@@ -481,7 +568,7 @@ class avc_trap_model extends avc_ref_model;
     bit room;
     bit clocks;
     bit expected;
-    room = !in_window(cycle) && (table_q.size() < NUM_ENTRIES || next.ret_valid === 1'b1);
+    room = !in_window(cycle) && !irq_held(cycle) && (table_q.size() < NUM_ENTRIES || next.ret_valid === 1'b1);
     clocks = power.clocks_ready(in, out);
     expected = room && clocks;
     if (table_q.size() == NUM_ENTRIES) begin
@@ -489,13 +576,15 @@ class avc_trap_model extends avc_ref_model;
       if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1) dispatch_on_retire++;
     end
     if (in.disp_valid === 1'b1 && room && !clocks) power.clock_waits++;
+    if (in.disp_valid === 1'b1 && irq_held(cycle) && !in_window(cycle)) irq_held_dispatches++;
 
     // A junk payload that names no FU has no clocks to compare
     if (room && !avc_power_model::payload_known(in.disp)) begin
       if (out.disp_ready === 1'bx || out.disp_ready === 1'bz) sb.fail("o_disp_ready unknown");
     end else if (out.disp_ready !== expected) begin
-      sb.fail($sformatf("o_disp_ready %b with %0d entries, record next cycle %b, drain window to %0d, %s %s",
+      sb.fail($sformatf("o_disp_ready %b with %0d entries, record next cycle %b, drain window to %0d%s, %s %s",
                         out.disp_ready, table_q.size(), next.ret_valid, drain_end,
+                        irq_held(cycle) ? ", interrupt hold or accept cycle" : "",
                         in.disp_valid === 1'b1 ? "presented" : "idle payload", power.clock_text(in, out)));
     end
     if (in.disp_valid === 1'b1 && out.disp_ready === 1'b1 && out.disp_tag !== vcu_tag_t'(next_tag))
@@ -512,6 +601,7 @@ class avc_trap_model extends avc_ref_model;
   endfunction
 
   function void check_grants(int cycle, avc_in_t in, avc_out_t out);
+    bit held = irq_held(cycle);
     for (int fu = 0; fu < NUM_FUS; fu++) begin
       write_req_t req = in.wr_req[fu];
       avc_trap_entry e;
@@ -554,14 +644,14 @@ class avc_trap_model extends avc_ref_model;
       stopped = decided_now && group * e.elems >= e.stop;
       if (stopped) begin
         stop_withdraw_cycles++;
-        if (cycle > e.event_cycle)
-          sb.fail($sformatf("%s: testbench kept a request at or above the stop %0d after the event",
-                            what, e.stop));
+        if (cycle >= e.quiet_from)
+          sb.fail($sformatf("%s: testbench kept a request at or above the stop %0d after the %s", what, e.stop,
+                            e.kind == ANS_INTR ? "accept" : "event"));
       end
 
       if (e.is_store) begin
         legal = !stopped;
-        must = stopped ? NEVER : e.disp_cycle + 1;
+        must = stopped ? NEVER : irq_due(e.disp_cycle, 1);
 
         // Younger stores wait while a decided entry holds the reserved slot
         blocker = decided_older(e);
@@ -574,20 +664,39 @@ class avc_trap_model extends avc_ref_model;
       end else begin
         older = older_mem_clear_cycle(index_of(e));
         legal = e.resolved_cycle <= cycle && older < cycle && !stopped;
-        must = max2(e.resolved_cycle, older == -NEVER ? -NEVER : older + 2);
+        must = max2(irq_due(e.resolved_cycle - 1, 1), older == -NEVER ? -NEVER : irq_due(older, 2));
         if (older == NEVER) must = NEVER;
-        must = max2(must, last_decided_retire + 2);
+        must = max2(must, irq_due(last_decided_retire, 2));
         if (e.is_load) begin
           int reached = e.frontier_cycle[group];
           if (decided_now && !stopped && e.group_threshold(group) > e.stop) begin
             // The partial group below the stop needs only the elements under f
-            must = max2(must, e.event_cycle + 2);
+            must = max2(must, irq_due(e.event_cycle, 2));
           end else begin
             legal = legal && reached < cycle;
-            must = reached == NEVER ? NEVER : max2(must, reached + 3);
+            must = reached == NEVER ? NEVER : max2(must, irq_due(reached, 3));
+          end
+        end
+
+        // An interrupted entry holds back younger writes from the reserved slot, though it may have cleared
+        blocker = decided_older(e);
+        if (blocker != null && blocker.kind == ANS_INTR) begin
+          if (index_of(blocker) == 0) must = NEVER;
+          if (blocker.reserved_cycle != NEVER && cycle > blocker.reserved_cycle) begin
+            if (legal) irq_reserved_waits++;
+            legal = 1'b0;
           end
         end
         if (stopped) must = NEVER;
+      end
+
+      // Nothing is granted in a hold or accept cycle
+      if (held) begin
+        if (legal) irq_held_requests++;
+        must = NEVER;
+        if (out.wr_grant[fu] === 1'b1)
+          sb.fail($sformatf("%s granted for %s in an interrupt hold or accept cycle (%s)", what, e.name(),
+                            irq_live != null ? irq_live.describe() : "no request"));
       end
 
       if (out.wr_grant[fu] === 1'b1) begin
@@ -688,6 +797,16 @@ class avc_trap_model extends avc_ref_model;
       return;
     end
     index = index_of(e);
+    if (irq_held(cycle)) sb.fail($sformatf("release of %s in an interrupt hold or accept cycle", e.name()));
+    if (e.decided && e.kind == ANS_INTR && limit > e.stop)
+      sb.fail($sformatf("release limit %0d past the interrupt stop %0d of %s", limit, e.stop, e.name()));
+    begin
+      avc_trap_entry blocker = decided_older(e);
+      if (blocker != null && blocker.kind == ANS_INTR && blocker.reserved_cycle != NEVER &&
+          cycle > blocker.reserved_cycle)
+        sb.fail($sformatf("release of the table store %s while the interrupted %s holds the reserved slot",
+                          e.name(), blocker.name()));
+    end
     for (int i = 0; i < index; i++)
       if (table_q[i].is_store && table_q[i].rel_done_cycle == NEVER)
         sb.fail($sformatf("release of %s before the older store %s is released", e.name(),
@@ -750,6 +869,7 @@ class avc_trap_model extends avc_ref_model;
       break;
     end
     if (candidate != null) candidate.trigger = max2(candidate.settle_cycle, trigger);
+    if (candidate != null && irq_held(cycle)) irq_held_decisions++;
 
     if (next.ans_event_valid === 1'b1) begin
       answer_t ev = next.ans_event;
@@ -757,6 +877,9 @@ class avc_trap_model extends avc_ref_model;
       answer_kind_e kind;
       string what = $sformatf("event %s tag %0d stag %0d cause %0d tval %h vstart %0d vl %0d",
                               ev.kind.name(), ev.tag, ev.stag, ev.cause, ev.tval, ev.vstart, ev.vl);
+      if (irq_held(cycle))
+        sb.fail($sformatf("%s decided in an interrupt hold or accept cycle (%s)", what,
+                          irq_live != null ? irq_live.describe() : "no request"));
       if (e == null) begin
         sb.fail({what, " for a free tag"});
         return;
@@ -791,10 +914,11 @@ class avc_trap_model extends avc_ref_model;
       sb.fail($sformatf("o_ans_event_valid is %b", next.ans_event_valid));
     end else if (candidate != null && flush_kills(candidate)) begin
       suppressed_events++;
-    end else if (candidate != null && cycle + 1 >= candidate.trigger + 4 && !candidate.late_event) begin
+    end else if (candidate != null && cycle + 1 >= irq_due(candidate.trigger, 3) + 1 && !candidate.late_event) begin
       candidate.late_event = 1'b1;
-      sb.fail($sformatf("no event by cycle %0d for %s, %s, trigger report in cycle %0d", candidate.trigger + 4,
-                        candidate.name(), candidate.fault_text(), candidate.trigger));
+      sb.fail($sformatf("no event by cycle %0d for %s, %s, trigger report in cycle %0d",
+                        irq_due(candidate.trigger, 3) + 1, candidate.name(), candidate.fault_text(),
+                        candidate.trigger));
     end
   endfunction
 
@@ -812,15 +936,24 @@ class avc_trap_model extends avc_ref_model;
       return;
     end
     head = at(0);
+    if (next.ret_valid === 1'b1 && irq_held(cycle))
+      sb.fail($sformatf("%s retired in an interrupt hold or accept cycle (%s)", head.name(),
+                        irq_live != null ? irq_live.describe() : "no request"));
     if (next.ret_valid !== 1'b1) begin
       if (next.ret_valid !== 1'b0) sb.fail($sformatf("o_ret_valid is %b", next.ret_valid));
-      must = max2(head.disp_cycle + 2, last_ret_cycle + 1);
-      must = max2(must, head.owed_done() ? head.owed_last_cpl() + 2 : NEVER);
-      must = max2(must, head.resolved_cycle == NEVER ? NEVER : head.resolved_cycle + 1);
-      must = max2(must, head.answered ? head.ans_cycle + 1 : NEVER);
-      must = max2(must, head.rel_done_cycle == NEVER ? NEVER : head.rel_done_cycle + 1);
-      if (head.decided) must = max2(must, head.event_cycle + 1);
-      if (cycle + ret_lag >= must && !head.late_retire) begin
+
+      // Record cycles, each from the retire cycle that its condition allows
+      must = max2(irq_due(head.disp_cycle, 1) + 1, irq_due(last_ret_cycle - 1, 1) + 1);
+      must = max2(must, head.owed_done() ? irq_due(head.owed_last_cpl(), 1) + 1 : NEVER);
+      must = max2(must, head.resolved_cycle == NEVER ? NEVER : irq_due(head.resolved_cycle - 1, 1) + 1);
+      must = max2(must, head.answered ? irq_due(head.ans_cycle - 1, 1) + 1 : NEVER);
+      must = max2(must, head.rel_done_cycle == NEVER ? NEVER : irq_due(head.rel_done_cycle - 1, 1) + 1);
+      if (head.decided) must = max2(must, irq_due(head.event_cycle - 1, 1) + 1);
+      if (irq_held(cycle) && head.resolved_cycle <= cycle && head.answered && head.ans_cycle <= cycle &&
+          head.owed_done() && head.owed_last_cpl() < cycle && head.rel_done_cycle <= cycle &&
+          (!head.decided || head.event_cycle <= cycle))
+        irq_held_retires++;
+      if (!irq_held(cycle) && cycle + ret_lag >= must && !head.late_retire) begin
         head.late_retire = 1'b1;
         sb.fail($sformatf("head not retired by cycle %0d: %s, %s, %s", must, head.name(), head.timeline(),
                           head.fault_text()));
@@ -849,9 +982,13 @@ class avc_trap_model extends avc_ref_model;
     vxsat = head.vxsat;
     if (head.decided) begin
       logic [MAX_GROUPS-1:0] kept = head.below(head.stop) & head.done;
-      outcome = head.kind == ANS_TRAP ? RET_TRAPPED : RET_TRIMMED;
-      if (head.kind == ANS_TRAP) vstart = head.stop;
-      else vl = head.stop;
+      case (head.kind)
+        ANS_TRAP: outcome = RET_TRAPPED;
+        ANS_TRIM: outcome = RET_TRIMMED;
+        default: outcome = RET_INTERRUPTED;
+      endcase
+      if (head.kind == ANS_TRIM) vl = head.stop;
+      else vstart = head.stop;
       fflags = '0;
       vxsat = 1'b0;
       for (int k = 0; k < MAX_GROUPS; k++)
@@ -921,9 +1058,9 @@ class avc_trap_model extends avc_ref_model;
       end
 
       // Nothing for M after the cycle of its event
-      if (e.decided && cycle > e.event_cycle)
-        sb.fail($sformatf("%s: testbench reported after the event of cycle %0d for %s", what, e.event_cycle,
-                          e.name()));
+      if (e.decided && cycle >= e.quiet_from)
+        sb.fail($sformatf("%s: testbench reported after the %s of cycle %0d for %s", what,
+                          e.kind == ANS_INTR ? "accept" : "event", e.quiet_from - 1, e.name()));
       again = 1'b0;
       foreach (touched[i]) if (touched[i] == e) again = 1'b1;
       if (x.fault) begin
@@ -1004,7 +1141,8 @@ class avc_trap_model extends avc_ref_model;
 
   // Killed in this cycle by the event or by the flush
   function bit killed_now(avc_entry e);
-    return (event_entry != null && e.seq > event_entry.seq) || flush_kills(e);
+    return (event_entry != null && e.seq > event_entry.seq) || flush_kills(e) ||
+        (irq_accepting != null && e.seq >= irq_accepting.kill_seq);
   endfunction
 
   function void apply_dispatch(int cycle, avc_in_t in, avc_out_t out, avc_instr presented, bit cut);
@@ -1033,6 +1171,7 @@ class avc_trap_model extends avc_ref_model;
     end
 
     if (horizon_valid && stag_covered(in.disp.stag, horizon)) e.resolved_cycle = cycle + 1;
+    if (!horizon_valid && irq_dropped_valid && stag_covered(in.disp.stag, irq_dropped_horizon)) irq_covered_dispatches++;
     table_q.push_back(e);
     by_tag[out.disp_tag] = e;
     next_tag = (int'(out.disp_tag) + 1) % NUM_ENTRIES;
@@ -1058,8 +1197,9 @@ class avc_trap_model extends avc_ref_model;
 
     if (mask != '0) begin
       if (next.kill_valid !== 1'b1 || next.kill_mask !== mask)
-        sb.fail($sformatf("kill broadcast valid %b mask %b, expected mask %b (%s%s)", next.kill_valid,
+        sb.fail($sformatf("kill broadcast valid %b mask %b, expected mask %b (%s%s%s)", next.kill_valid,
                           next.kill_mask, mask, event_entry != null ? "event " : "",
+                          irq_accepting != null ? "interrupt accept " : "",
                           flush_ok ? $sformatf("flush %0d", flush_tag) : ""));
     end else if (event_entry != null) begin
       if (next.kill_valid === 1'b1 && next.kill_mask === '0) empty_trap_pulses++;
@@ -1077,6 +1217,7 @@ class avc_trap_model extends avc_ref_model;
       e.decided = 1'b1;
       e.decide_cycle = cycle;
       e.event_cycle = cycle + 1;
+      e.quiet_from = cycle + 2;
       e.stop = e.fault_elem;
       e.owed = (e.groups & e.below(e.stop)) | e.granted;
       e.answered = 1'b1;
@@ -1107,6 +1248,7 @@ class avc_trap_model extends avc_ref_model;
         e.instr.ans_cycle = cycle + 1;
       end
     end
+    if (irq_accepting != null) apply_irq_accept(cycle, irq_accepting, mask);
     if (first < 0) begin
       if (next.kill_valid === 1'b1) drain_end = cycle + KILL_DRAIN;
       return;
@@ -1117,7 +1259,11 @@ class avc_trap_model extends avc_ref_model;
     rec.mask = mask;
     rec.by_trap = event_entry != null;
     rec.by_flush = flush_ok;
-    if (event_entry != null && flush_ok) merged_kill_count++;
+    rec.by_irq = irq_accepting != null;
+    if (irq_accepting != null) begin
+      irq_kill_count++;
+      if (irq_accepting.merged_flush) irq_merged_flushes++;
+    end else if (event_entry != null && flush_ok) merged_kill_count++;
     else if (event_entry != null) trap_kill_count++;
     else flush_kill_count++;
     next_tag = int'(table_q[first].tag);
@@ -1151,6 +1297,228 @@ class avc_trap_model extends avc_ref_model;
       reserved_tag = head.tag;
       reserved_count++;
     end
+  endfunction
+
+  // Hold or accept cycle of a request under way
+  function bit irq_held(int cycle);
+    return irq_hold.exists(cycle);
+  endfunction
+
+  // Last cycle of a budget of latency cycles after trigger, stretched by the hold and accept cycles in it
+  function int irq_due(int trigger, int latency);
+    int due;
+    if (trigger >= NEVER / 2) return NEVER;
+    due = trigger + latency;
+    if (trigger <= -NEVER / 2 || irq_hold.size() == 0) return due;
+    for (int c = trigger + 1; c <= due; c++) if (irq_hold.exists(c)) due++;
+    return due;
+  endfunction
+
+  // A store has written once its release limit passed vstart, anything else once a group was granted
+  function bit has_written(avc_trap_entry e);
+    if (e.is_store) return e.rel_any && e.rel_limit > e.vstart;
+    return e.granted != '0;
+  endfunction
+
+  function bit can_stop(avc_trap_entry e);
+    return e.is_mem || (!e.disp.no_stop && $countones(e.groups) > 1);
+  endfunction
+
+  // First element of the element group after the highest granted one, or a store's release limit
+  function int irq_stop_of(avc_trap_entry e);
+    int highest = -1;
+    if (e.is_store) return e.rel_limit;
+    for (int k = 0; k < MAX_GROUPS; k++) if (e.granted[k]) highest = k / e.nf;
+    return (highest + 1) * e.elems;
+  endfunction
+
+  // Only arithmetic entries that can stop, with no event outstanding
+  function bit plain_table();
+    foreach (table_q[i]) begin
+      avc_trap_entry e = at(i);
+      if (e.is_mem || e.disp.no_stop || (e.decided && e.kind != ANS_INTR)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The accept goes out exactly three cycles after the start, with the point chosen for T + 1
+  function void check_irq_accept(int cycle, avc_out_t out);
+    avc_irq_rec r = irq_live;
+    irq_accepting = null;
+    if (r == null || cycle != r.start + 3) begin
+      if (out.irq_accept_valid !== 1'b0)
+        sb.fail($sformatf("o_irq_accept_valid %b (stag %0d after %b idle %b vstart %0d) outside an accept cycle, %s",
+                          out.irq_accept_valid, out.irq_accept.stag, out.irq_accept.after, out.irq_accept.idle,
+                          out.irq_accept.vstart, r != null ? r.describe() : "no request under way"));
+      return;
+    end
+    irq_accepting = r;
+    r.accept = cycle;
+    r.seen = out.irq_accept;
+    if (out.irq_accept_valid !== 1'b1) begin
+      sb.fail($sformatf("no interrupt accept for the %s, expected stag %0d after %b idle %b vstart %0d",
+                        r.describe(), r.expected.stag, r.expected.after, r.expected.idle, r.expected.vstart));
+      return;
+    end
+    if (out.irq_accept !== r.expected)
+      sb.fail($sformatf("interrupt accept stag %0d after %b idle %b vstart %0d, expected %0d %b %b %0d for the %s",
+                        out.irq_accept.stag, out.irq_accept.after, out.irq_accept.idle, out.irq_accept.vstart,
+                        r.expected.stag, r.expected.after, r.expected.idle, r.expected.vstart, r.describe()));
+  endfunction
+
+  // Start and cancellation, once the decision of this cycle is known and before retirement
+  function void irq_request(int cycle, avc_in_t in);
+    bit outstanding = event_entry != null;
+    bit stopped = 1'b0;
+    bit kills = 1'b0;
+    foreach (table_q[i]) begin
+      avc_trap_entry e = at(i);
+      if (e.decided && e.kind == ANS_INTR) stopped = 1'b1;
+      else if (e.decided) outstanding = 1'b1;
+    end
+
+    // A flush in a hold cycle that kills anything ends the request with this cycle
+    if (irq_live != null) begin
+      if (cycle == irq_live.start + 3 || !flush_ok) return;
+      foreach (table_q[i]) if (flush_kills(table_q[i])) kills = 1'b1;
+      if (!kills) return;
+      irq_live.cancel = cycle;
+      for (int c = cycle + 1; c <= irq_live.start + 3; c++) irq_hold.delete(c);
+      irqs.push_back(irq_live);
+      irq_cancels++;
+      irq_live = null;
+      return;
+    end
+
+    if (in.irq_pending !== 1'b1 || !irq_armed) return;
+    if (irq_wait_since == NEVER) begin
+      irq_wait_since = cycle;
+      irq_wait_plain = 1'b1;
+      irq_wait_stopped = 0;
+      irq_wait_event = 0;
+    end
+    if (outstanding || stopped) begin
+      irq_wait_cycles++;
+      if (outstanding) irq_wait_event++;
+      else irq_wait_stopped++;
+      return;
+    end
+    irq_live = new();
+    irq_live.start = cycle;
+    irq_live.rise = irq_wait_since;
+    irq_live.waited_stopped = irq_wait_stopped;
+    irq_live.waited_event = irq_wait_event;
+    irq_live.after_accept = irq_wait_since - irq_last_accept;
+    for (int c = cycle + 1; c <= cycle + 3; c++) irq_hold[c] = 1'b1;
+  endfunction
+
+  // Point from the entries valid in T + 1, with the grants up to T and the release limits of T + 1
+  function void choose_point(avc_irq_rec r);
+    avc_trap_entry written = null;
+    r.expected = '0;
+    for (int i = table_q.size() - 1; i >= 0 && written == null; i--) if (has_written(at(i))) written = at(i);
+    if (written != null) begin
+      r.point = written;
+      r.instr = written.instr;
+      r.stop = irq_stop_of(written);
+      r.kill_seq = written.seq + 1;
+      r.expected.stag = written.disp.stag;
+      if (can_stop(written) && r.stop < written.evl) begin
+        r.point_case = IRQ_STOP;
+        r.expected.vstart = VSTART_W'(r.stop);
+      end else begin
+        r.point_case = IRQ_AFTER;
+        r.expected.after = 1'b1;
+      end
+    end else if (table_q.size() > 0) begin
+      r.point_case = IRQ_HEAD;
+      r.point = at(0);
+      r.instr = at(0).instr;
+      r.stop = at(0).vstart;
+      r.kill_seq = at(0).seq;
+      r.expected.stag = at(0).disp.stag;
+      r.expected.vstart = at(0).disp.vstart;
+    end else begin
+      r.point_case = IRQ_IDLE;
+      r.kill_seq = NEVER;
+      r.expected.idle = 1'b1;
+    end
+  endfunction
+
+  // Accept cycle: forget the horizon, and stop the point at S as if an event were decided
+  function void apply_irq_accept(int cycle, avc_irq_rec r, logic [NUM_ENTRIES-1:0] mask);
+    avc_trap_entry y;
+    r.kill_mask = mask;
+    foreach (table_q[i]) if (flush_kills(table_q[i])) r.merged_flush = 1'b1;
+    if (horizon_valid) begin
+      horizon_valid = 1'b0;
+      irq_horizon_drops++;
+      irq_dropped_valid = 1'b1;
+      irq_dropped_horizon = horizon;
+    end
+    if (r.instr != null) begin
+      r.instr.irq_cycle = cycle;
+      r.instr.irq_accept = r.seen;
+    end
+    if (r.point_case != IRQ_STOP) return;
+    void'($cast(y, r.point));
+    y.decided = 1'b1;
+    y.kind = ANS_INTR;
+    y.decide_cycle = cycle;
+    y.event_cycle = cycle + 1;
+    y.quiet_from = cycle + 1;
+    y.stop = r.stop;
+    y.owed = (y.groups & y.below(y.stop)) | y.granted;
+    if (!y.answered) begin
+      y.answered = 1'b1;
+      y.ans_cycle = cycle;
+      if (y.instr != null) y.instr.ans_cycle = cycle;
+      last_ans_cycle = max2(last_ans_cycle, cycle);
+      sb.answers++;
+    end
+    if (y.is_store && y.rel_limit >= y.stop && y.rel_done_cycle == NEVER) y.rel_done_cycle = cycle;
+  endfunction
+
+  // Point snapshot after the start cycle, the accept record, and arming for the next cycle
+  function void irq_track(int cycle, avc_in_t in, bit cut);
+    bit pending = in.irq_pending === 1'b1;
+    if (irq_held(cycle))
+      foreach (table_q[i])
+        if (table_q[i].rel_ready_since <= cycle) begin
+          irq_held_releases++;
+          break;
+        end
+    if (in.resolve_valid === 1'b1) irq_dropped_valid = 1'b0;
+    if (irq_live != null && irq_live.start == cycle && !cut) choose_point(irq_live);
+    if (irq_wait_since != NEVER && !plain_table()) irq_wait_plain = 1'b0;
+    if (irq_accepting != null) begin
+      avc_irq_rec r = irq_accepting;
+      r.plain = irq_wait_plain;
+      r.latency = cycle - r.rise;
+      irq_case_count[r.point_case]++;
+      irq_max_latency = max2(irq_max_latency, r.latency);
+      if (r.plain) irq_max_plain_latency = max2(irq_max_plain_latency, r.latency);
+      irqs.push_back(r);
+      irq_live = null;
+      irq_wait_since = NEVER;
+      irq_last_accept = cycle;
+    end else if (!pending && irq_live == null) begin
+      irq_wait_since = NEVER;
+    end
+    irq_armed = !pending || (irq_armed && irq_accepting == null);
+    irq_accepting = null;
+  endfunction
+
+  function string irq_counts();
+    return $sformatf({"interrupt accepts stop %0d after %0d head %0d idle %0d, cancelled %0d, kills %0d merged with a flush %0d, ",
+                      "horizons dropped %0d with %0d dispatches under the dropped one, cycles waiting on an event or a stopped entry %0d, ",
+                      "max latency %0d (%0d behind plain arithmetic); held back in hold cycles: requests %0d dispatches %0d ",
+                      "retirements %0d decisions %0d releases %0d; requests held behind a reserved interrupted entry %0d"},
+                     irq_case_count[IRQ_STOP], irq_case_count[IRQ_AFTER], irq_case_count[IRQ_HEAD],
+                     irq_case_count[IRQ_IDLE], irq_cancels, irq_kill_count, irq_merged_flushes,
+                     irq_horizon_drops, irq_covered_dispatches, irq_wait_cycles, irq_max_latency,
+                     irq_max_plain_latency, irq_held_requests, irq_held_dispatches, irq_held_retires,
+                     irq_held_decisions, irq_held_releases, irq_reserved_waits);
   endfunction
 
   function string trap_counts();
