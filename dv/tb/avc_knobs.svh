@@ -51,8 +51,8 @@ class avc_knobs;
   int resume_wait_pct;
   int resume_past_vl_pct;
 
-  // Functional-unit request order, off unless a test sets it
-  bit fu_age_order;
+  // Functional-unit requests in the age order of their entries, the only legal order
+  bit fu_age_order = 1'b1;
 
   // Interrupts, off unless a test sets them. A raise waits irq_gap cycles after the last accept,
   // then comes with irq_pct a cycle, in busy placement only once irq_busy_min instructions are in
