@@ -289,10 +289,12 @@ module avc_irq_ctrl
     accept_nxt = '0;
     if (found_r) begin
       accept_nxt.stag   = chosen.stag;
+      accept_nxt.tag    = vcu_tag_t'(point_index_r);
       accept_nxt.after  = !stops;
       accept_nxt.vstart = stops ? stop_point[VSTART_W-1:0] : '0;
     end else if (!empty_r) begin
       accept_nxt.stag   = chosen.stag;
+      accept_nxt.tag    = vcu_tag_t'(point_index_r);
       accept_nxt.vstart = chosen_release[VSTART_W-1:0];
     end else begin
       accept_nxt.idle = 1'b1;

@@ -205,6 +205,7 @@ package avc_pkg;
   // Interrupt acceptance
   typedef struct packed {
     scalar_tag_t stag;
+    vcu_tag_t tag;
     logic after;
     logic idle;
     logic [VSTART_W-1:0] vstart;
