@@ -1360,3 +1360,32 @@ class avc_irq_latency_test extends avc_test;
                  $sformatf("accept %0d cycles after the rise, requirement %0d", worst, REQUIREMENT));
   endfunction
 endclass
+
+// Requests raised while a stopped point waits to retire, which wait for it
+class avc_irq_early_test extends avc_irq_latency_test;
+  `avc_register_test(avc_irq_early_test, "irq_early")
+
+  virtual function void configure(avc_env env);
+    super.configure(env);
+    env.knobs.irq_early = 1'b1;
+  endfunction
+
+  virtual function void final_check(avc_env env);
+    avc_trap_model m = env.model;
+    int accepts = 0;
+    int waited = 0;
+    int longest = 0;
+    foreach (m.irqs[i]) begin
+      if (m.irqs[i].accept < 0) continue;
+      accepts++;
+      if (m.irqs[i].waited_stopped > 0) begin
+        waited++;
+        longest = max2(longest, m.irqs[i].latency);
+      end
+    end
+    $display("interrupts: %0d accepts, %0d of them waited for a stopped point, the longest %0d cycles",
+             accepts, waited, longest);
+    env.sb.check(accepts >= 100 && waited >= 5,
+                 $sformatf("%0d accepts and %0d waits for a stopped point", accepts, waited));
+  endfunction
+endclass

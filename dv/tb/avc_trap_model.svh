@@ -1423,6 +1423,7 @@ class avc_trap_model extends avc_ref_model;
       r.stop = irq_stop_of(written);
       r.kill_seq = written.seq + 1;
       r.expected.stag = written.disp.stag;
+      r.expected.tag = written.tag;
       if (can_stop(written) && r.stop < written.evl) begin
         r.point_case = IRQ_STOP;
         r.expected.vstart = VSTART_W'(r.stop);
@@ -1437,6 +1438,7 @@ class avc_trap_model extends avc_ref_model;
       r.stop = at(0).vstart;
       r.kill_seq = at(0).seq;
       r.expected.stag = at(0).disp.stag;
+      r.expected.tag = at(0).tag;
       r.expected.vstart = at(0).disp.vstart;
     end else begin
       r.point_case = IRQ_IDLE;
