@@ -5,7 +5,7 @@ The architecture plan was read by reviewers who had no part in it and who
 were given only the requirements and the plan. Each finding below was shown
 with a concrete failing case, and the plan was changed before the RTL was
 written. The test column names the test in ``dv/tests.list`` that would fail
-on the unfixed plan. A finding whose logic is not built yet says so.
+on the unfixed plan.
 
 Plan review
 -----------
@@ -33,10 +33,11 @@ Plan review
        stream of resolved vfmaccs keeps moving the point, so acceptance has
        no bound.
      - High
-     - One-cycle global grant hold, then the point is chosen from the granted
-       bitmaps and frozen. Loads and stores can stop at their granted or
-       released prefix.
-     - Not built yet (interrupt unit)
+     - A global hold of grants and releases while the point is chosen from
+       the granted bitmaps and accepted. Loads and stores can stop at their
+       granted or released prefix.
+     - ``irq_behind_long_vadd``, ``irq_behind_partial_load``,
+       ``irq_behind_vfmacc_stream``, ``irq_latency``
    * - R3
      - A consumer dispatched in the cycle its chaining producer retires is
        marked live. The slot is reused by a younger instruction chained on
@@ -50,9 +51,10 @@ Plan review
        misses the new entry, which then runs with the old vl.
      - High
      - The kill applies to the table's next state and includes a same-cycle
-       dispatch inside the killed suffix.
+       dispatch inside the killed suffix. An interrupt accept holds dispatch
+       from its first hold cycle to its accept cycle.
      - ``dir_kill_dispatch_trap``, ``dir_kill_dispatch_trim``,
-       ``dir_kill_dispatch_flush``
+       ``dir_kill_dispatch_flush``, ``irq_empty_table``
    * - R5
      - vnsrl.wi at SEW 32 and vl 4 needs lanes 0 and 1 for its destination,
        but its 64-bit sources sit in lanes 2 and 3, which stay gated.
@@ -131,7 +133,7 @@ A second reading of the plan and the requirements found the cases below.
      - High
      - The interrupted entry is granted only below its stop until it
        retires.
-     - Not built yet (interrupt unit); rule in the interface specification
+     - ``irq_vmacc_stop``
    * - S2
      - vmv4r.v at SEW 32 with vl = 4 covered only group 0, and vmv.x.s with
        vl = 0 had no group, so their writes met a retired entry.
@@ -143,9 +145,10 @@ A second reading of the plan and the requirements found the cases below.
      - A load with a settled fault at element 40 was interrupted with vstart
        64, so elements 40 to 63 were never loaded and the fault was lost.
      - High
-     - The stop is capped at the decided fault, and such an entry counts as
-       having work left.
-     - Not built yet (interrupt unit); rule in the interface specification
+     - A request waits while a trap or trim event is outstanding, so the
+       load retires trapped with vstart 40 before any point is chosen. The
+       earlier fix, a stop capped at the decided fault, is no longer needed.
+     - ``irq_load_trap_first``
    * - S4
      - A store whose groups had all completed retired in the cycle an
        interrupt hold blocked its release, and its data never reached memory.
@@ -159,11 +162,101 @@ A second reading of the plan and the requirements found the cases below.
      - High
      - When the youngest written entry cannot stop, the interrupt is accepted
        after it, with its scalar tag and the ``after`` flag.
-     - Not built yet (interrupt unit); rule in the interface specification
+     - ``irq_reduction_after``
    * - S6
      - vcompress.vm interrupted at group 3 resumed with vstart = 96, which
        RVV 1.0 makes an illegal instruction.
      - High
      - vcompress.vm and viota.m are dispatched with ``no_stop`` and are
        never stopped mid-instruction.
-     - Not built yet (interrupt unit); rule in the interface specification
+     - ``irq_no_stop``
+
+Interrupt design review
+-----------------------
+
+The interrupt rules of the interface specification were read, against the
+requirements, by a reviewer who had no part in them. The findings below were
+each shown with a case worked cycle by cycle. Two are not fixed in this
+release and stand in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The specification did not say when the scalar core commits a vector
+       instruction, nor that it must not take an interrupt on its own while
+       a resolved entry is in flight. Either reading ran a scalar
+       instruction twice or let a resolved entry write past the point.
+     - High
+     - The scalar core commits on the retire record and, while any vector
+       instruction is in flight, takes interrupts only through the block.
+     - ``irq_random_mix``, whose scalar model commits on retire records
+   * - I2
+     - An arithmetic head with eight slow groups, then a load whose trap is
+       decided before the request: the request waits for the load to
+       retire, which follows the whole arithmetic entry, far beyond 12
+       cycles.
+     - High
+     - None in this release. Stopping inside the older arithmetic entry
+       would make the scalar core withdraw a trap it has already been sent.
+       Listed as a known issue.
+     - None
+   * - I3
+     - Flushes that each kill one entry, arriving every third cycle, cancel
+       every request in its hold cycles, so the accept is delayed without
+       bound and releases and dispatch are held meanwhile.
+     - Medium
+     - None in this release. A hold-cycle flush always kills a subset of
+       what the accept kills, so the cancel could be dropped, but the point
+       of an unresolved head would then have to be chosen again. Listed as
+       a known issue.
+     - None
+   * - I4
+     - The arming rule read as armed only in the cycle after a low level,
+       which hangs a request that first meets an outstanding event, and the
+       scalar core was not bound to lower the level after every accept.
+     - Medium
+     - Arming is sticky until the next accept, and the scalar core lowers
+       the level for at least one cycle after every accept.
+     - ``irq_empty_table``, ``irq_with_trap``
+   * - I5
+     - A request cancelled by a flush in its second hold cycle holds a trap
+       decision for two cycles, so the trap report comes 6 cycles after the
+       settling report instead of 4.
+     - Medium
+     - None in this release, for the reason of I3. Listed as a known issue.
+     - None
+   * - I6
+     - The accept answers the stopped entry ahead of an older arithmetic
+       entry that the cannot-trap horizon has not reached yet.
+     - Low
+     - Older entries are still answered in order on the horizon, which may
+       pass the stopped entry's tag but never names it.
+     - ``irq_random_mix``
+   * - I7
+     - After an idle accept, an instruction waiting at dispatch was accepted
+       in the next cycle and ran both before and after the handler.
+     - Low
+     - From the cycle after the accept the scalar core dispatches nothing
+       younger than the point until it has taken the interrupt.
+     - ``irq_empty_table``
+   * - I8
+     - The accept's vstart of an idle accept (0) could be written into the
+       vstart CSR over a value set by software.
+     - Low
+     - The vstart CSR is written from retire records only, so an ``after``
+       or ``idle`` accept leaves it as it is.
+     - Specification only
+   * - I9
+     - The scalar core could not tell whether lowering the level before the
+       accept cancelled a request.
+     - Low
+     - The level is held until the accept, and a request under way ends in
+       an accept even if the level falls early.
+     - ``irq_empty_table``

@@ -335,7 +335,8 @@ valid bit, except the level signals noted.
    * - ``o_irq_accept``
      - out
      - ``irq_accept_t``
-     - Scalar tag, after flag and vstart of the interrupt point
+     - Scalar tag, VCU tag, after and idle flags and vstart of the
+       interrupt point
    * - ``i_wake_valid``
      - in
      - 1
@@ -867,36 +868,57 @@ reset, and the request does not rise again until it has.
 Interrupts
 ----------
 
-The scalar core raises ``i_irq_pending`` when an interrupt waits and its
-commit point is blocked on a vector instruction. It holds the level high until
-it sees ``o_irq_accept_valid``, which pulses for one cycle with the point at
-which the scalar core takes the interrupt. Lowering the level earlier does not
-cancel a request under way. The block picks the point so that every entry
-older than it completes, the entry at the point writes only below its stop,
-and every younger entry is killed. An instruction with ``no_stop`` is never
+The scalar core commits a vector instruction when its retire record arrives.
+While any vector instruction is in flight, the scalar core takes an interrupt
+only through the block: it raises ``i_irq_pending`` and holds the level high
+until it sees ``o_irq_accept_valid``, which pulses for one cycle with the
+point at which the scalar core takes the interrupt. It then lowers the level
+for at least one cycle. A level lowered before the accept does not cancel a
+request already under way, which still ends in an accept. The block picks the point so that every entry older
+than it completes, the entry at the point writes only below its stop, and
+every younger entry is killed. An instruction with ``no_stop`` is never
 stopped mid-instruction.
+
+From the cycle after the accept, the scalar core dispatches nothing younger
+than the point until it has taken the interrupt, and it takes the interrupt
+once every entry older than the point, and a stopped point itself, has
+retired. The accept's vstart names the element at which the point resumes. The
+scalar core writes its vstart CSR from the retire records as usual, so an
+``after`` or ``idle`` accept leaves the CSR as it is. When the accept stops an
+entry, the scalar core raises ``i_irq_pending`` again only after that entry's
+retire record, and an interrupt that comes in meanwhile is taken at the same
+point.
 
 Request, hold and accept
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block is armed after reset and in every cycle that follows a cycle in
-which ``i_irq_pending`` is low. A cycle T starts a request when
-``i_irq_pending`` is high, the block is armed, no request is under way, no
-entry stopped by an earlier accept is still waiting to retire, and no trap or
-trim event is outstanding in T. An event is outstanding from its
-decision cycle (the cycle before it is on ``o_ans_event``) up to and including
-the cycle in which its entry retires (the cycle before its retire record) or
-is killed (the cycle before the broadcast that names it).
+The block is armed after reset. An accept disarms it, and a cycle in which
+``i_irq_pending`` is low arms it again from the next cycle on, so it stays
+armed until the next accept. A cycle T starts a request when
+``i_irq_pending`` is high, the block is armed, no request is under way, and
+neither a trap or trim event nor an entry stopped by an earlier accept is
+outstanding in T. An event is outstanding from its decision cycle (the cycle
+before it is on ``o_ans_event``, or the cycle of a decision that a same-cycle
+flush suppresses) up to and including the cycle in which its entry retires
+(the cycle before its retire record) or is killed (the cycle before the
+broadcast that names it). A stopped entry is outstanding from the accept
+cycle up to and including its retire cycle.
 
 Cycles T + 1 and T + 2 are the hold cycles and T + 3 is the accept cycle, in
 which ``o_irq_accept_valid`` is high. In all three cycles:
 
-- no write request is granted and no release update is sent,
+- no write request is granted,
 - no entry retires and ``o_disp_ready`` is low,
 - no trap or trim is decided.
 
+No store release is picked from T to T + 3, so ``o_rel_valid`` is low from
+T + 1 to T + 4. A release is also not picked in a cycle in which a request
+could start but a decision in the same cycle prevents it, so ``o_rel_valid``
+is low in the cycle after such a cycle.
+
 Completion and translation reports, resolution, cannot-trap answers and
-flushes go on as usual. A flush in T + 1 or T + 2 that kills at least one
+flushes go on as usual. A cannot-trap answer decided in the second hold cycle
+can therefore name the point on ``o_ans_stag`` in the accept cycle. A flush in T + 1 or T + 2 that kills at least one
 entry cancels the request at the end of that cycle, and the next cycle can
 start a new one. A flush in the accept cycle is merged with the interrupt kill
 (the older kill point wins) and the accept still goes out. The latency
@@ -907,7 +929,8 @@ The budget from a request to its accept is therefore 3 cycles whenever no
 trap or trim event is outstanding, behind every kind of instruction,
 reductions and memory accesses included. A request that meets an outstanding
 event waits for its entry to retire, because the trap is older than any point
-the block could choose.
+the block could choose. A request that meets an outstanding stopped entry,
+which the scalar core does not send, also waits for it to retire.
 
 Interrupt point
 ~~~~~~~~~~~~~~~
@@ -933,16 +956,16 @@ granted yet still counts as below S.
      - ``o_irq_accept``
      - Killed in the accept cycle
    * - Y can stop and S < evl
-     - ``stag`` of Y, ``after`` low, ``vstart`` S
+     - ``stag`` and ``tag`` of Y, ``after`` low, ``vstart`` S
      - Every entry younger than Y
    * - Any other written Y, every ``no_stop`` entry included
-     - ``stag`` of Y, ``after`` high, ``vstart`` 0
+     - ``stag`` and ``tag`` of Y, ``after`` high, ``vstart`` 0
      - Every entry younger than Y
    * - No entry has written and the table is not empty
-     - ``stag`` and ``vstart`` of the head, ``after`` low
+     - ``stag``, ``tag`` and ``vstart`` of the head, ``after`` low
      - The head and every younger entry
    * - The table is empty
-     - ``idle`` high, ``stag`` and ``vstart`` 0
+     - ``idle`` high, ``after`` low, ``stag``, ``tag`` and ``vstart`` 0
      - Nothing
 
 The kill follows the rules under "Kills and the drain window", with its
@@ -961,7 +984,9 @@ limit stays at S, and the FUs must withdraw requests for groups at or above S
 from the cycle after the accept. Y's owed groups are the groups below S
 together with every group granted before the accept. Y is answered by the
 accept, so it gets no cannot-trap answer or event later, and no trap or trim
-is decided for it. The LSU sends no translation report for Y after the accept
+is decided for it. Older entries are still answered in program order on the
+cannot-trap horizon, which may move past Y's tag later but never names it.
+The LSU sends no translation report for Y after the accept
 cycle. Y moves into the reserved slot as a decided entry does.
 
 .. list-table::
@@ -1051,7 +1076,7 @@ combinational in the cycle named; every other output is a register.
        before any suppression by a same-cycle kill
    * - ``decided[N]``, ``decided_kind[N]``, ``stop[N]``
      - fault horizon
-     - op table, write grant, retire
+     - op table, write grant, retire, interrupt
      - A trap or trim has been sent for the entry, its kind, and the stop
        element (evl until decided)
    * - ``keep_groups[N]``, ``owed_groups[N]``
@@ -1089,27 +1114,51 @@ combinational in the cycle named; every other output is a register.
      - flag merge
      - retire
      - Comb: accrued flags of the head over its groups below the stop point
-   * - ``granted_groups[N]``, ``release_limit[N]``
+   * - ``granted_groups[N]``
      - write grant
      - interrupt
-     - Groups granted up to the previous cycle, and each store's release
-       limit
+     - Groups granted up to the previous cycle
+   * - ``release_limit[N]``, ``released[N]``
+     - write grant
+     - interrupt
+     - Release limit, which starts at vstart for every entry and moves only
+       with a store's releases, and whether a store has had a release
+   * - ``kill_other[N]``
+     - squash
+     - write grant, fault horizon, interrupt
+     - Comb: the entries that a flush or an interrupt accept removes at the
+       end of this cycle, without a same-cycle trap or trim decision
    * - ``irq_hold``
      - interrupt
-     - intake, write grant, fault horizon, retire
-     - A hold or accept cycle of an interrupt request: no grant, release,
-       decision, retirement or dispatch
-   * - ``irq_point_valid``, ``irq_point_tag``, ``irq_point_inclusive``
+     - write grant, fault horizon, retire, intake
+     - A hold or accept cycle of an interrupt request: no grant, decision,
+       retirement or dispatch
+   * - ``irq_release_hold``
+     - interrupt
+     - write grant
+     - Comb: no release is picked, in the hold and accept cycles and in a
+       cycle in which a request could start
+   * - ``irq_point_valid``, ``irq_point_mask[N]``
      - interrupt
      - squash
-     - Accept cycle: kill every entry younger than the point, and the point
-       itself when inclusive
+     - Accept cycle: the entries that the accept kills, built in the second
+       hold cycle, because the table cannot change until the accept
    * - ``irq_stop_valid``, ``irq_stop_tag``, ``irq_stop``
      - interrupt
      - fault horizon
      - Accept cycle: the entry stops at ``irq_stop`` and is recorded as
-       decided with kind ``ANS_INTR``, answered and owing its groups below
+       decided with kind ``ANS_INTR``, answered, and owing its groups below
        the stop
+   * - ``irq_accept_valid``
+     - interrupt
+     - op table
+     - The accept cycle, which makes the op table forget its stored
+       resolution horizon
+   * - ``retire_ready``
+     - retire
+     - intake
+     - Comb: an entry would retire in this cycle if no hold were on, so
+       that its slot counts as free without the hold on the path
    * - ``fu_running[NUM_FUS]``, ``lane_running[NUM_LANES]``
      - power control
      - intake
