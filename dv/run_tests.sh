@@ -119,8 +119,12 @@ run_one() {
     elif [[ $rc -eq 0 ]] && grep -qE '^[[:space:]]*TEST PASSED[[:space:]]*$' "$dir/sim.log" \
         && ! grep -qE "$fail_re" "$dir/sim.log"; then
       verdict=PASS
-    else
+    elif grep -qE "$fail_re" "$dir/sim.log"; then
       verdict=FAIL
+    else
+      # A run that ends without a check's verdict, such as a simulator usage error, is no failure
+      # of the design and must not count as a killed mutant
+      verdict=CRASH
     fi
   fi
   if [[ $known == yes ]]; then
