@@ -45,6 +45,7 @@ module avc_completion
 );
 
   localparam int ENTRY_BITS = $clog2(NUM_ENTRIES);
+  localparam int FIELDS = 2 ** FIELD_W;
 
   typedef logic [ENTRY_BITS-1:0] index_t;
   typedef logic [MAX_GROUPS-1:0] groups_t;
@@ -78,6 +79,7 @@ module avc_completion
   always_comb begin
     for (int port = 0; port < NUM_FUS; port++) begin
       logic [FIELD_W-1:0] target_nf_m1;
+      groups_t candidates[FIELDS];
       groups_t target_mask;
       logic in_range;
       logic same_earlier;
@@ -86,7 +88,11 @@ module avc_completion
       target_nf_m1 = i_entry[report_index[port]].nf_m1;
       target_mask = i_entry[report_index[port]].group_mask[MAX_GROUPS-1:0];
 
-      report_bit[port] = groups_t'(flat_decode(i_cpl[port].group, i_cpl[port].field, target_nf_m1));
+      // Decode for every field count while the entry's own count is looked up
+      for (int nf = 0; nf < FIELDS; nf++) begin
+        candidates[nf] = groups_t'(flat_decode(i_cpl[port].group, i_cpl[port].field, FIELD_W'(nf)));
+      end
+      report_bit[port] = candidates[target_nf_m1];
 
       in_range = (i_cpl[port].field <= target_nf_m1) && ((report_bit[port] & target_mask) != '0);
 
@@ -104,12 +110,17 @@ module avc_completion
       report_range[port] = i_cpl_valid[port] && i_valid[report_index[port]] && !in_range;
       report_dup[port] = i_cpl_valid[port] && i_valid[report_index[port]] && in_range
           && (((report_bit[port] & done_r[report_index[port]]) != '0) || same_earlier);
-      report_accept[port] = i_rst_n && i_cpl_valid[port] && i_valid[report_index[port]] && in_range
-          && !report_dup[port];
+      report_accept[port] = i_rst_n && i_cpl_valid[port] && i_valid[report_index[port]]
+          && (i_cpl[port].field <= target_nf_m1);
     end
   end
 
   // Gather accepted reports per entry
+  // Duplicates and groups outside the entry are not filtered out here, to keep
+  // those checks off the bitmap's write path. A duplicate sets a bit that is
+  // already set, and a group outside the entry sets a bit that reads as done
+  // anyway. The field must be checked, because a field past the entry's count
+  // would alias another group.
   logic [NUM_ENTRIES-1:0] alloc_onehot;
   logic [NUM_ENTRIES-1:0] report_hit;
   groups_t report_set[NUM_ENTRIES];
@@ -129,7 +140,9 @@ module avc_completion
   end
 
   // Store the completed-group bitmaps
-  // Dispatch loads the inverted group mask, so groups outside the entry read as done.
+  // Dispatch clears the bitmap, and groups outside the entry are read as done from
+  // the op table's stored group mask, which keeps the dispatch decode off the
+  // bitmap's write path.
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_done
     logic done_clk;
     groups_t stored_r;
@@ -145,7 +158,7 @@ module avc_completion
 
     always_ff @(posedge done_clk) begin
       if (alloc_onehot[entry]) begin
-        stored_r <= ~i_alloc_entry.group_mask[MAX_GROUPS-1:0];
+        stored_r <= '0;
       end else begin
         stored_r <= stored_r | report_set[entry];
       end
@@ -213,17 +226,25 @@ module avc_completion
   // Drive outputs
   // A decided entry is finished once its owed groups have completed. Every
   // other entry waits for all of its groups, whatever the owed set says.
+  groups_t done_or_outside[NUM_ENTRIES];
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      done_or_outside[entry] = done_r[entry] | ~i_entry[entry].group_mask[MAX_GROUPS-1:0];
+    end
+  end
+
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       groups_t waived;
       waived = i_decided[entry] ? ~i_owed_groups[entry] : '0;
-      o_done_groups[entry] = done_r[entry];
-      o_finished[entry] = i_valid[entry] && (&(done_r[entry] | waived));
+      o_done_groups[entry] = done_or_outside[entry];
+      o_finished[entry] = i_valid[entry] && (&(done_or_outside[entry] | waived));
       o_chain_live[entry] = i_valid[entry] && live_r[entry];
       if (!i_valid[entry]) begin
         o_chain_groups[entry] = '0;
       end else if (live_r[entry]) begin
-        o_chain_groups[entry] = done_r[i_entry[entry].chain_tag[ENTRY_BITS-1:0]];
+        o_chain_groups[entry] = done_or_outside[i_entry[entry].chain_tag[ENTRY_BITS-1:0]];
       end else begin
         o_chain_groups[entry] = '1;
       end
@@ -273,8 +294,19 @@ module avc_completion
         i_cpl_valid[port] |-> 32'(i_cpl[port].tag) < NUM_ENTRIES);
   end
 
+  logic [NUM_ENTRIES-1:0] report_fresh;
+
+  always_comb begin
+    report_fresh = '0;
+    for (int port = 0; port < NUM_FUS; port++) begin
+      if (report_accept[port] && !report_range[port] && !report_dup[port]) begin
+        report_fresh[report_index[port]] = 1'b1;
+      end
+    end
+  end
+
   a_report_not_retiring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> !report_hit[retire_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> !report_fresh[retire_index]);
 
   logic [NUM_ENTRIES-1:0] live_orphan;
 

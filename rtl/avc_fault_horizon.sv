@@ -338,8 +338,10 @@ module avc_fault_horizon
 
   logic event_gclk;
 
+  // The kind is trap or trim, whose two bits are always complements, so
+  // synthesis keeps one flop for it.
   avc_clock_gate #(
-      .FLOPS($bits(answer_t))
+      .FLOPS($bits(answer_t) - 1)
   ) u_event_gate (
       .i_clk    (i_clk),
       .i_enable (decide_valid),
@@ -478,6 +480,11 @@ module avc_fault_horizon
         gen_stop[e].stop
     ));
   end
+
+  a_event_kind_one_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ans_event_valid |-> o_ans_event.kind inside {ANS_TRAP, ANS_TRIM});
+
 `endif
 
 endmodule

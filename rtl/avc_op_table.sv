@@ -104,13 +104,24 @@ module avc_op_table
       && head_owes;
   assign reserved_valid_nxt = park || (reserved_valid_r && !retire_reserved);
 
+  // Rebuild bit 0 of the element-group mask
+  // It always equals bit 0 of the group mask, so only one of them is stored.
+  function automatic entry_t rebuilt(entry_t stored);
+    rebuilt = stored;
+    rebuilt.elem_group_mask[0] = stored.group_mask[0];
+  endfunction
+
   // Store entries at dispatch
+  // Evl, vstart and chain_valid are read by assertions only, so synthesis keeps
+  // them out of the netlist along with the unread copy of the mask bit.
+  localparam int KEPT_BITS = $bits(entry_t) - VL_W - VSTART_W - 2;
+
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry
     logic   entry_clk;
     entry_t stored_r;
 
     avc_clock_gate #(
-        .FLOPS($bits(entry_t))
+        .FLOPS(KEPT_BITS)
     ) u_gate (
         .i_clk    (i_clk),
         .i_enable (alloc_onehot[entry]),
@@ -122,7 +133,7 @@ module avc_op_table
       stored_r <= i_alloc_entry;
     end
 
-    assign entry_r[entry] = stored_r;
+    assign entry_r[entry] = rebuilt(stored_r);
   end
 
   // Find the oldest killed slot
@@ -380,6 +391,10 @@ module avc_op_table
 
   a_horizon_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !horizon_backward);
+
+  a_mask_bit_zero_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc |-> i_alloc_entry.elem_group_mask[0] == i_alloc_entry.group_mask[0]);
 
 `endif
 
