@@ -23,6 +23,7 @@ package avc_tb_pkg;
   `include "avc_replay_tests.svh"
   `include "avc_commit_tests.svh"
   `include "avc_power_tests.svh"
+  `include "avc_irq_tests.svh"
   `include "avc_cover_tests.svh"
 
 endpackage
