@@ -1068,7 +1068,7 @@ class avc_irq_store_point_test extends avc_irq_base;
     store_case(env, EEW_8, 256, 0, 100, NEVER);
     store_case(env, EEW_8, 256, 0, 100, 2);
     store_case(env, EEW_16, 100, 10, 50, 1);
-    store_case(env, EEW_32, 40, 0, 40, NEVER);
+    store_case(env, EEW_32, 40, 0, 40, 0);
     env.wait_idle();
   endtask
 endclass
