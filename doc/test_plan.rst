@@ -54,10 +54,13 @@ Top-level tests
      - ``random_flush``, ``dir_flush_with_trap_older``,
        ``dir_flush_with_trap_younger``, ``dir_kill_dispatch_trap``,
        ``dir_kill_dispatch_trim``, ``dir_kill_dispatch_flush``,
-       ``dir_drain_restart``
+       ``dir_drain_restart``, ``cover_flush_full_table``,
+       ``cover_flush_with_trim``
      - Flushes mixed with traps, a flush in the cycle of a trap decision,
-       older and younger, kill and dispatch in one cycle for each source, and
-       a kill during an open drain window
+       older and younger, kill and dispatch in one cycle for each source, a
+       kill during an open drain window, a flush that kills every entry of a
+       full table, and a flush in the cycle of a trim decision, older and
+       younger
    * - Reserved slot
      - ``trap_full_table``, ``dir_reserved_slot``
      - A trap at the head of a full table with lower groups in flight, the
@@ -121,3 +124,104 @@ own model of the element bitmaps, the frontier and the fault record.
 ``make replay`` runs bare-metal RVV programs under QEMU and replays their
 logged instruction streams and fault points into the block, which must match
 the logged vstart, vl, fflags and vxsat.
+
+Coverage
+--------
+
+``make coverage`` builds both benches in Verilator with line and user
+coverage, runs every row of ``dv/tests.list`` on the same seeds as ``make
+test``, merges the data and scores the RTL. Only the files of
+``rtl/avc_vcu.f`` count, so testbench code never adds to the figures. The
+target fails when a test fails, when fewer than 90% of the RTL lines or of the
+RTL branches are hit, or when any cover point below is never hit. A branch is
+one arm of an ``if`` or of a ``?:``. Lines and branches count once per source
+line, however many instances of the module there are. You can find the sources
+annotated with their counts in ``build/coverage/annotated``. The README gives
+the figures.
+
+Exclusions
+~~~~~~~~~~
+
+The target reads its exclusions from ``dv/coverage_exclusions.tsv``. Each row
+names the text of its line. The target fails when a row no longer matches its
+line, and when a test reaches an excluded line or branch, because its reason
+then no longer holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Excluded
+     - Reason
+   * - ``avc_intake.sv``
+     - ``if`` arm of the negative shift
+     - Only the VLEN = 32 proof build has an EEW wider than VLEN / 8, so at
+       full size the shift is never negative
+   * - ``avc_write_grant.sv``
+     - ``if`` arm of the negative shift
+     - As above
+   * - ``avc_squash.sv``
+     - ``if`` arm and line of an assertion helper
+     - Assertion helper outside synthesis, reached only when
+       ``a_kill_suffix`` fails
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of the testbench. They are sampled every
+cycle from the ports and from what the testbench dispatched under each VCU
+tag. Only the reserved slot and a flush that suppresses an event are taken
+from the reference model, because no port shows them. Verilator ignores
+``binsof``, so every cross is written over bins that can all occur, and a
+combination that the interface specification rules out has no bin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - Retire outcome by op class
+     - Complete and interrupted for each of the five op classes, trapped for
+       loads and stores, and trimmed for loads
+   * - Memory access by fault
+     - Unit-stride, strided, indexed, fault-only-first, whole-register, mask
+       and segment accesses, each retiring trapped or trimmed and retiring
+       complete
+   * - Kill sources
+     - A trap, a trim, a flush and an interrupt accept alone, a trap and a
+       flush, a trim and a flush, and an accept and a flush in one cycle, a
+       flush older than M in the cycle of M's decision, a kill while the drain
+       window is open, and an interrupt pending in the cycle of a trap or trim
+       decision
+   * - Kill and dispatch in one cycle
+     - The dispatched instruction killed by a trap, a trim or a flush
+   * - Table
+     - Empty and full, each with a dispatch, and the reserved slot held
+       during a dispatch
+   * - Drain window
+     - A completion report, a translation report and a write request for a
+       killed tag inside the window
+   * - vstart at or above vl
+     - vstart equal to a nonzero vl and vstart above vl for each op class,
+       and a resume after a trap with vstart at or above vl
+   * - Faults
+     - A fault below one reported in an earlier cycle, for an indexed access
+       and for any other, and a fault-only-first fault at element 0 and at a
+       later element
+   * - Interrupt point
+     - An empty table, and a reduction, another ``no_stop`` instruction, a
+       load, a store and an arithmetic instruction of more than one element
+       group at the point
+   * - Clock-enable handshake
+     - Each phase of the handshake (both low, request alone, both high,
+       acknowledge alone) for an FU and for a lane that a waiting dispatch
+       needs
+   * - Reset in mid-handshake
+     - A reset after a cycle in which a request was rising, running or falling
+   * - Settled query
+     - ``o_flagq_settled`` high and low in the cycle after a query
+
+No trap or trim is decided in the hold and accept cycles of an interrupt, so
+an accept never shares a cycle with a decision. The pair is covered by a
+request pending in the decision cycle. Dispatch is held from the first hold
+cycle to the accept cycle, so an accept never meets a dispatch.
