@@ -160,6 +160,9 @@ then no longer holds.
    * - ``avc_write_grant.sv``
      - ``if`` arm of the negative shift
      - As above
+   * - ``avc_irq_ctrl.sv``
+     - ``if`` arm of the negative shift
+     - As above
    * - ``avc_squash.sv``
      - ``if`` arm and line of an assertion helper
      - Assertion helper outside synthesis, reached only when
