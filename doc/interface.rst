@@ -723,7 +723,9 @@ block decides its answer and sends it as an event:
      - ``ANS_TRIM``
      - vl = f, vstart = 0, cause and tval 0
 
-``o_ans_event`` also carries M's scalar tag and VCU tag. In the cycle of the
+``o_ans_event`` also carries M's scalar tag and VCU tag. Its kind is always
+``ANS_TRAP`` or ``ANS_TRIM``, because ``ANS_INTR`` marks an interrupted entry
+inside the block only. In the cycle of the
 event the horizon may move up to the entry just older than M, never past it.
 An instruction answered by an event is not answered again when the horizon
 later moves past its tag. The event can come before M is resolved, so that
