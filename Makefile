@@ -41,7 +41,7 @@ COV_EXCLUSIONS = dv/coverage_exclusions.tsv
 
 export SIM_BUILD SIM_RUN SIM_FAIL_RE JOBS
 
-.PHONY: help tools lint elab test coverage mutants mutants-ci ci clean
+.PHONY: help tools lint elab test coverage mutants ci clean
 
 help:
 	@echo "make tools     check that every tool is on PATH"
@@ -49,8 +49,9 @@ help:
 	@echo "make elab      elaboration check for latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test in dv/tests.list (TESTS=top:test selects)"
 	@echo "make coverage  line, branch and cover-point coverage in Verilator"
+	@echo "make formal    SymbiYosys proofs on the reduced build"
 	@echo "make mutants   every row of dv/mutants/mutants.tsv"
-	@echo "make ci        lint, elab, the mutants marked for CI, then test"
+	@echo "make ci        lint, elab, replay, test, coverage, formal and every mutant"
 	@echo "make synth     synthesis of the full design at the slow corner, outside CI"
 	@echo "make pnr       synthesis, layout, report check, equivalence and gate-level runs, outside CI"
 	@echo "make model     the Murphi models of the commit protocol, outside CI"
@@ -192,11 +193,7 @@ COVERAGE_SCORE = awk -v goal=$(COVERAGE_GOAL) -v expected="$(COVERAGE_FILES)" "$
 mutants:
 	TEST_TIMEOUT=$(MUTANT_TIMEOUT) python3 dv/mutants/mutate.py --build $(BUILD)/mutants run $(MUTANT_FLAGS)
 
-mutants-ci:
-	TEST_TIMEOUT=$(MUTANT_TIMEOUT) python3 dv/mutants/mutate.py --build $(BUILD)/mutants run --ci
-
-ci: tools lint elab mutants-ci replay
-	TEST_OUT=$(BUILD)/test dv/run_tests.sh
+ci: tools lint elab replay test coverage formal mutants
 
 clean:
 	rm -rf $(BUILD)
