@@ -221,6 +221,7 @@ def apply(row, root, folder):
     folder.mkdir(parents=True)
     shutil.copytree(root / "rtl", folder / "rtl")
     shutil.copytree(root / "dv", folder / "dv", ignore=shutil.ignore_patterns("mutants"))
+    shutil.copytree(root / "formal", folder / "formal")
     path = folder / row["file"]
     if not path.exists():
         return "line gone"
