@@ -176,8 +176,8 @@ Interrupt design review
 
 The interrupt rules of the interface specification were read, against the
 requirements, by a reviewer who had no part in them. The findings below were
-each shown with a case worked cycle by cycle. Two are not fixed in this
-release and stand in the README's known issues.
+each shown with a case worked cycle by cycle. I3 and I5 were fixed after the
+first release (F3 and F1 below), and I2 stands in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -212,11 +212,8 @@ release and stand in the README's known issues.
        every request in its hold cycles, so the accept is delayed without
        bound and releases and dispatch are held meanwhile.
      - Medium
-     - None in this release. A hold-cycle flush always kills a subset of
-       what the accept kills, so the cancel could be dropped, but the point
-       of an unresolved head would then have to be chosen again. Listed as
-       a known issue.
-     - None
+     - None in the first release. Fixed by F3.
+     - ``irq_flush_storm``
    * - I4
      - The arming rule read as armed only in the cycle after a low level,
        which hangs a request that first meets an outstanding event, and the
@@ -230,8 +227,8 @@ release and stand in the README's known issues.
        decision for two cycles, so the trap report comes 6 cycles after the
        settling report instead of 4.
      - Medium
-     - None in this release, for the reason of I3. Listed as a known issue.
-     - None
+     - None in the first release. Fixed by F1.
+     - ``irq_trap_latency``
    * - I6
      - The accept answers the stopped entry ahead of an older arithmetic
        entry that the cannot-trap horizon has not reached yet.
@@ -260,3 +257,76 @@ release and stand in the README's known issues.
      - The level is held until the accept, and a request under way ends in
        an accept even if the level falls early.
      - ``irq_empty_table``
+
+Interrupt and tag rework
+------------------------
+
+The cases below were found after the first release, F4 and F5 by the formal
+proof work on the reduced build. Each changed the interface specification
+and the RTL as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A load's fault settles in the second hold cycle of a request that a
+       flush then cancels. The decision is held for two cycles and the trap
+       report comes 6 cycles after the settling report instead of 4. The
+       specification hid this behind a sentence that stretched every latency
+       budget by the three cycles of a request.
+     - High
+     - Trap and trim decisions are never held. A decision in the start cycle
+       stops the start, and one in a hold cycle supersedes the request, which
+       starts again once the decided entry has retired. No decision is made
+       in the accept cycle, where every entry that could be decided is killed
+       or stopped at or below its fault. The stretching sentence is gone.
+     - ``irq_trap_latency``, ``irq_faults_random``, ``flags_at_stop``
+   * - F2
+     - A scalar core that raises the level again as soon as it may: a head
+       store that has released nothing is killed by each accept as the point,
+       dispatched again after the handler and killed by the next accept. The
+       table never drains. The testbench's scalar model hid this by waiting
+       for a retirement after every accept.
+     - High
+     - A progress condition in the start rule. An accept kills the oldest
+       entry only when an entry has retired since the previous accept, and
+       it places the point after a resolved arithmetic head that has not
+       written, so the accept behind arithmetic still comes 3 cycles after
+       the rise. The scalar core no longer waits for anything but one low
+       cycle after the accept.
+     - ``irq_back_to_back``
+   * - F3
+     - Flushes that each kill one entry, arriving every third cycle, cancel
+       every request in its hold cycles, so the accept never comes while
+       releases and dispatch are held.
+     - Medium
+     - A flush no longer cancels a request. It never removes a written entry
+       or one older than it, and when no entry has written and it removes the
+       head, the accept is ``idle``. The accept comes 3 cycles after the start
+       whatever flushes arrive.
+     - ``irq_flush_storm``
+   * - F4
+     - In the reduced build, where tags keep 4 bits for 4 entries, the
+       completion tracker matched a report with tag 5 to entry 1 by its low
+       bits while the flag merger compared the whole tag and dropped it, so
+       the entry could retire without that group's flags.
+     - Low
+     - Every unit compares the whole tag. A tag of ``NUM_ENTRIES`` or more
+       names no entry and is handled as a report for a free entry.
+     - ``make formal`` on the reduced build, ``flags_at_stop`` at full size
+   * - F5
+     - An FU repeats a write request for a completed group in the cycle its
+       entry retires. The request was granted, and the write reached a slot
+       that was handed to a new instruction in the same cycle.
+     - Medium
+     - No request is granted for an entry that has completed every group it
+       owes, and a request for a completed group sets the new sticky error
+       bit ``ERR_WRITE_DONE``.
+     - ``dir_write_retiring``
+

@@ -75,7 +75,9 @@ Parameters and sizes
 Every unit also builds with 4 entries and 8 elements (``NUM_ENTRIES = 4``,
 ``VLEN = 32``, ``MAX_GROUPS = 2``), the size meant for formal proofs. Struct
 fields keep their full widths in that build and the unused upper bits are
-zero.
+zero. Every unit matches a VCU tag against the whole tag field, so in that
+build a tag of ``NUM_ENTRIES`` or more names no entry, and a report or request
+that carries one is handled as one for a free entry.
 
 Scalar tags
 ~~~~~~~~~~~
@@ -514,6 +516,14 @@ A request for a free entry or for a group that does not belong to its entry is
 a protocol error: it is not granted, sets a sticky error bit and fires an
 assertion.
 
+A request for a group that has already completed is a protocol error
+(``ERR_WRITE_DONE``), because a group is never requested again after its
+grant. No request is granted for an entry that has completed every group it
+owes (see "Retirement" and "Stop point"), whatever group it names. An entry
+retires only in such a state, so a request for an entry that retires in the
+same cycle is never granted. It names either a completed group, which sets
+``ERR_WRITE_DONE``, or a group at or above a decided stop.
+
 Completion reports
 ------------------
 
@@ -645,6 +655,10 @@ set at most 3 cycles after the offending input and stays high until reset. None 
      - ``ERR_SEGMENT_RANGE``
      - Segment access whose last tracked group number exceeds 7; it is
        accepted, and its groups above 7 are not tracked
+   * - 9
+     - ``ERR_WRITE_DONE``
+     - Write request for a group of a valid entry that has already
+       completed
 
 Requests that meet
 ------------------
@@ -665,6 +679,9 @@ Requests that meet
    * - Completion report and retirement of its entry in one cycle
      - Cannot occur: an entry retires only after its last report is
        registered.
+   * - Write request and retirement of its entry in one cycle
+     - The request is not granted. It names a completed group
+       (``ERR_WRITE_DONE``) or a group at or above a decided stop.
    * - Completion reports from several FUs for one entry in one cycle
      - All apply.
    * - Write request and the report that lets it be granted
@@ -734,7 +751,8 @@ the scalar core can redirect fetch early.
 Latency: the event is on the port at most 4 cycles after the translation
 report that settles the fault or, when an older memory entry was still
 translating, after the report that clears the last one. This holds with two
-reports in one cycle and behind any number of answered entries.
+reports in one cycle, behind any number of answered entries, and whatever
+interrupt requests and flushes arrive.
 
 Stop point
 ~~~~~~~~~~
@@ -872,67 +890,163 @@ Interrupts
 
 The scalar core commits a vector instruction when its retire record arrives.
 While any vector instruction is in flight, the scalar core takes an interrupt
-only through the block: it raises ``i_irq_pending`` and holds the level high
-until it sees ``o_irq_accept_valid``, which pulses for one cycle with the
-point at which the scalar core takes the interrupt. It then lowers the level
-for at least one cycle. A level lowered before the accept does not cancel a
-request already under way, which still ends in an accept. The block picks the point so that every entry older
-than it completes, the entry at the point writes only below its stop, and
-every younger entry is killed. An instruction with ``no_stop`` is never
-stopped mid-instruction.
+only through the block. It raises ``i_irq_pending`` and keeps the level high
+until ``o_irq_accept_valid`` pulses for one cycle with the point at which the
+scalar core takes the interrupt. The block picks the point so that every
+entry older than it completes, the entry at the point writes only below its
+stop, and every younger entry is killed. An instruction with ``no_stop`` is
+never stopped mid-instruction.
 
 From the cycle after the accept, the scalar core dispatches nothing younger
 than the point until it has taken the interrupt, and it takes the interrupt
 once every entry older than the point, and a stopped point itself, has
-retired. The accept's vstart names the element at which the point resumes. The
-scalar core writes its vstart CSR from the retire records as usual, so an
-``after`` or ``idle`` accept leaves the CSR as it is. When the accept stops an
-entry, the scalar core raises ``i_irq_pending`` again only after that entry's
-retire record, and an interrupt that comes in meanwhile is taken at the same
-point.
+retired. The accept's vstart names the element at which the point resumes.
+The scalar core writes its vstart CSR from the retire records as usual, so an
+``after`` or ``idle`` accept leaves the CSR as it is.
 
-Request, hold and accept
-~~~~~~~~~~~~~~~~~~~~~~~~
+Level rules
+~~~~~~~~~~~
 
-The block is armed after reset. An accept disarms it, and a cycle in which
-``i_irq_pending`` is low arms it again from the next cycle on, so it stays
-armed until the next accept. A cycle T starts a request when
-``i_irq_pending`` is high, the block is armed, no request is under way, and
-neither a trap or trim event nor an entry stopped by an earlier accept is
-outstanding in T. An event is outstanding from its decision cycle (the cycle
-before it is on ``o_ans_event``, or the cycle of a decision that a same-cycle
-flush suppresses) up to and including the cycle in which its entry retires
-(the cycle before its retire record) or is killed (the cycle before the
-broadcast that names it). A stopped entry is outstanding from the accept
-cycle up to and including its retire cycle.
+The block is armed after reset. It is disarmed at the end of an accept cycle
+in which ``i_irq_pending`` is high, and it is armed at the end of every cycle
+in which ``i_irq_pending`` is low. The scalar core may raise the level in any
+cycle and must keep it high until the accept, unless it gives the interrupt
+up. A level lowered before the accept does not stop a request that has
+already started, which ends in an accept unless a trap or trim decision
+supersedes it (below).
+
+After an accept in cycle A, the scalar core must drive the level low in at
+least one cycle from A on, and it may raise it again in the next cycle. It
+does not wait for a retirement or for a stopped entry to retire, because the
+block holds a request back itself until the start rule below is met. The
+earliest new request therefore starts in A + 1 when the level is low in A,
+and in A + 2 when the level is high in A and low in A + 1.
+
+Start rule
+~~~~~~~~~~
+
+A cycle T starts a request when all of these hold in T:
+
+1. ``i_irq_pending`` is high and the block is armed.
+2. No request is under way, that is T is not a hold or accept cycle of an
+   earlier request.
+3. No trap or trim event and no stopped entry is outstanding.
+4. No trap or trim is decided.
+5. The progress condition holds, which is true when at least one of these
+   holds:
+
+   a. An entry has retired after the last accept cycle, or since reset when
+      there was no accept (a retirement in T counts).
+   b. A table entry has written (see "Interrupt point").
+   c. The oldest table entry is resolved and is not a memory entry.
+   d. The table is empty and no instruction is dispatched in T.
+
+An event is outstanding from its decision cycle (the cycle before it is on
+``o_ans_event``, or the cycle of a decision that a same-cycle flush
+suppresses) up to and including the cycle in which its entry retires (the
+cycle before its retire record) or is killed (the cycle before the broadcast
+that names it). A stopped entry is outstanding from the accept cycle up to
+and including its retire cycle. The reserved slot is only ever held by an
+outstanding entry.
+
+Hold and accept
+~~~~~~~~~~~~~~~
 
 Cycles T + 1 and T + 2 are the hold cycles and T + 3 is the accept cycle, in
-which ``o_irq_accept_valid`` is high. In all three cycles:
+which ``o_irq_accept_valid`` is high. In all three cycles no write request is
+granted, no entry retires and ``o_disp_ready`` is low. No store release is
+picked from T to T + 3, so ``o_rel_valid`` is low from T + 1 to T + 4. A
+release is also not picked in any cycle that meets conditions 1, 2, 3 and 5,
+with 5d read without its dispatch clause, even when condition 4 or a dispatch
+then stops the start. ``o_rel_valid`` is low in the cycle after such a
+cycle.
 
-- no write request is granted,
-- no entry retires and ``o_disp_ready`` is low,
-- no trap or trim is decided.
+A grant or retirement that falls due in a hold or accept cycle takes place in
+the first later cycle that is neither. The grant and retirement latencies
+under "Write requests and grants" and "Retirement" count only cycles that are
+neither hold nor accept cycles. Translation and completion reports,
+resolution, cannot-trap answers, trap and trim decisions and flushes go on as
+usual in hold cycles, and the trap and trim latency under "Faults, traps and
+trims" holds with no exception.
 
-No store release is picked from T to T + 3, so ``o_rel_valid`` is low from
-T + 1 to T + 4. A release is also not picked in a cycle in which a request
-could start but a decision in the same cycle prevents it, so ``o_rel_valid``
-is low in the cycle after such a cycle.
+The table below gives the outcome when a trap or trim decision or a flush
+meets a request. A flush that kills nothing changes nothing.
 
-Completion and translation reports, resolution, cannot-trap answers and
-flushes go on as usual. A cannot-trap answer decided in the second hold cycle
-can therefore name the point on ``o_ans_stag`` in the accept cycle. A flush in T + 1 or T + 2 that kills at least one
-entry cancels the request at the end of that cycle, and the next cycle can
-start a new one. A flush in the accept cycle is merged with the interrupt kill
-(the older kill point wins) and the accept still goes out. The latency
-budgets of the other sections are stretched by these three cycles when they
-overlap them.
+.. list-table::
+   :header-rows: 1
 
-The budget from a request to its accept is therefore 3 cycles whenever no
-trap or trim event is outstanding, behind every kind of instruction,
-reductions and memory accesses included. A request that meets an outstanding
-event waits for its entry to retire, because the trap is older than any point
-the block could choose. A request that meets an outstanding stopped entry,
-which the scalar core does not send, also waits for it to retire.
+   * - Cycle
+     - Trap or trim decision for M
+     - Flush that kills entries
+   * - T
+     - The request does not start. It can start once M's event is no longer
+       outstanding.
+     - Applies as usual. The request starts and the point is chosen from the
+       entries left.
+   * - T + 1, T + 2
+     - Supersedes the request, which is cancelled at the end of that cycle.
+       No accept follows, the hold ends with the cycle, and M's event and kill
+       go out as usual. A new request can start once M's event is no longer
+       outstanding.
+     - Applies as usual and does not cancel or delay the request. If no
+       entry has written and the flush removes the head, and with it every
+       table entry, the accept is ``idle``.
+   * - T + 3
+     - Cannot occur. No trap or trim is decided in an accept cycle. Every
+       entry that could be decided in it is either killed by the accept or is
+       the point, stopped at an element at or below its lowest fault, so none
+       of them is decided later.
+     - Merged with the interrupt kill, so the older kill point wins. The
+       accept goes out as chosen.
+
+A flush never removes the point or any entry older than it, except the head
+of a point chosen with no written entry, because every entry up to a written
+entry is resolved.
+
+Progress and latency
+~~~~~~~~~~~~~~~~~~~~
+
+The start rule guarantees progress without any help from the scalar core. An
+accept kills the oldest table entry only when an entry has retired since the
+previous accept. In every other accept the table is empty, or the oldest
+entry completes before the interrupt is taken (it lies before a written entry
+or is the point of an ``after`` accept), or it is stopped above its vstart
+(it has written). Between two accepts the oldest
+instruction therefore retires or writes or releases at least one element
+group, and a table of stores drains under any request pattern.
+
+The rise below is the first cycle in which the level is high and the block is
+armed. Let T0 be the first cycle at or after the rise that meets every start
+condition. The accept comes in T0 + 3 whatever flushes arrive, unless a
+decision in T0 + 1 or T0 + 2 supersedes the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Situation
+     - Accept
+   * - No event or stopped entry outstanding, and the progress condition met
+       at the rise
+     - 3 cycles after the rise, with or without flushes in any cycle
+   * - The oldest entry is resolved and is not a memory entry, and no event
+       or stopped entry is outstanding
+     - 3 cycles after the rise, with or without flushes in any cycle
+   * - Progress condition not met at the rise, no event or stopped entry
+       outstanding
+     - 3 cycles after the first cycle that meets it: the retire cycle of an
+       entry (the cycle before its record), the cycle after a grant to a
+       table entry, the cycle of a release update on ``o_rel``, the first
+       cycle in which the oldest entry is resolved and not a memory entry,
+       or a cycle with an empty table and no dispatch
+   * - An event or a stopped entry outstanding at the rise, or a decision
+       that supersedes the request
+     - At the earliest 4 cycles after the retire cycle of that entry, or 4
+       cycles after the cycle in which it is killed
+
+Behind an instruction that is neither a reduction nor a memory access, which
+is resolved because the scalar core's commit point waits on it, the accept
+therefore comes 3 cycles after the rise, within the 12 cycles that the
+requirements set.
 
 Interrupt point
 ~~~~~~~~~~~~~~~
@@ -963,18 +1077,25 @@ granted yet still counts as below S.
    * - Any other written Y, every ``no_stop`` entry included
      - ``stag`` and ``tag`` of Y, ``after`` high, ``vstart`` 0
      - Every entry younger than Y
-   * - No entry has written and the table is not empty
+   * - No entry has written, no entry has retired since the last accept, and
+       the head is resolved and not a memory entry
+     - ``stag`` and ``tag`` of the head, ``after`` high, ``vstart`` 0
+     - Every entry younger than the head
+   * - No entry has written, an entry has retired since the last accept, and
+       the table is not empty at the end of T + 2
      - ``stag``, ``tag`` and ``vstart`` of the head, ``after`` low
      - The head and every younger entry
-   * - The table is empty
+   * - No entry has written and the table is empty at the end of T + 2
      - ``idle`` high, ``after`` low, ``stag``, ``tag`` and ``vstart`` 0
      - Nothing
 
-The kill follows the rules under "Kills and the drain window", with its
-broadcast in the cycle after the accept. Y is resolved because it has
-written, so a flush never removes it. In the accept cycle the block forgets
-its stored resolution horizon, as it does for a trap decision, because the
-scalar core gives the tags after the point to new instructions.
+"Since the last accept" in the third and fourth rows counts retirements up
+to and including T. The kill follows the rules under "Kills and the drain
+window", with its broadcast in the cycle after the accept. It names only the
+entries still valid in the accept cycle, so when a flush has already removed
+all of them no broadcast follows. In the accept cycle the block forgets its
+stored resolution horizon, as it does for a trap decision, because the scalar
+core gives the tags after the point to new instructions.
 
 Interrupted entry
 ~~~~~~~~~~~~~~~~~
@@ -1007,8 +1128,7 @@ cycle. Y moves into the reserved slot as a decided entry does.
 
 ``no_stop`` is set for reductions, ``vcompress.vm`` and ``viota.m``, which
 RVV 1.0 requires to run with vstart 0, so they either finish before the
-interrupt point or are killed whole. After an accept the block is not armed
-until it has seen ``i_irq_pending`` low.
+interrupt point or are killed whole.
 
 Unit boundaries
 ---------------
@@ -1046,7 +1166,7 @@ combinational in the cycle named; every other output is a register.
      - Oldest entry and the next entry to allocate
    * - ``resolved[N]``
      - op table
-     - write grant, retire
+     - write grant, retire, interrupt
      - Entry is resolved
    * - ``kill_mask[N]``
      - squash
@@ -1064,7 +1184,7 @@ combinational in the cycle named; every other output is a register.
      - The drain window is open
    * - ``retire``, ``retire_tag``
      - retire
-     - every unit
+     - every unit, interrupt
      - Comb: the entry ``retire_tag`` (the reserved entry or the head)
        retires at the end of this cycle
    * - ``reserved_valid``, ``reserved_tag``
@@ -1088,11 +1208,11 @@ combinational in the cycle named; every other output is a register.
        with every group granted before the decision
    * - ``done_groups[N][MAX_GROUPS]``
      - completion
-     - retire, flag merge
+     - retire, flag merge, write grant
      - Groups completed, with groups outside the entry set
    * - ``finished[N]``
      - completion
-     - retire
+     - retire, write grant
      - Comb: every group of the entry has completed, counting the reports
        registered in the previous cycle
    * - ``cleared[N]``
@@ -1132,19 +1252,20 @@ combinational in the cycle named; every other output is a register.
        end of this cycle, without a same-cycle trap or trim decision
    * - ``irq_hold``
      - interrupt
-     - write grant, fault horizon, retire, intake
-     - A hold or accept cycle of an interrupt request: no grant, decision,
-       retirement or dispatch
+     - write grant, retire, intake
+     - A hold or accept cycle of an interrupt request: no grant, retirement
+       or dispatch
    * - ``irq_release_hold``
      - interrupt
      - write grant
      - Comb: no release is picked, in the hold and accept cycles and in a
-       cycle in which a request could start
+       cycle in which a request could start but for a decision or dispatch
    * - ``irq_point_valid``, ``irq_point_mask[N]``
      - interrupt
      - squash
      - Accept cycle: the entries that the accept kills, built in the second
-       hold cycle, because the table cannot change until the accept
+       hold cycle from the entries a flush leaves, and masked again by the
+       squash unit with the entries still valid
    * - ``irq_stop_valid``, ``irq_stop_tag``, ``irq_stop``
      - interrupt
      - fault horizon
@@ -1153,9 +1274,9 @@ combinational in the cycle named; every other output is a register.
        the stop
    * - ``irq_accept_valid``
      - interrupt
-     - op table
+     - op table, fault horizon
      - The accept cycle, which makes the op table forget its stored
-       resolution horizon
+       resolution horizon and in which no trap or trim is decided
    * - ``retire_ready``
      - retire
      - intake
