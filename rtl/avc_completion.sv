@@ -69,7 +69,10 @@ module avc_completion
   assign retire_index = i_retire_tag[ENTRY_BITS-1:0];
 
   // Check each report against its entry
+  // The whole tag must name an entry, as in every other unit. A tag past the
+  // last entry exists only in a reduced build and is read as a free entry.
   index_t report_index[NUM_FUS];
+  logic [NUM_FUS-1:0] report_named;
   groups_t report_bit[NUM_FUS];
   logic [NUM_FUS-1:0] report_free;
   logic [NUM_FUS-1:0] report_range;
@@ -85,6 +88,7 @@ module avc_completion
       logic same_earlier;
 
       report_index[port] = i_cpl[port].tag[ENTRY_BITS-1:0];
+      report_named[port] = 32'(i_cpl[port].tag) < NUM_ENTRIES;
       target_nf_m1 = i_entry[report_index[port]].nf_m1;
       target_mask = i_entry[report_index[port]].group_mask[MAX_GROUPS-1:0];
 
@@ -106,12 +110,13 @@ module avc_completion
         end
       end
 
-      report_free[port] = i_cpl_valid[port] && !i_valid[report_index[port]];
-      report_range[port] = i_cpl_valid[port] && i_valid[report_index[port]] && !in_range;
-      report_dup[port] = i_cpl_valid[port] && i_valid[report_index[port]] && in_range
-          && (((report_bit[port] & done_r[report_index[port]]) != '0) || same_earlier);
-      report_accept[port] = i_rst_n && i_cpl_valid[port] && i_valid[report_index[port]]
-          && (i_cpl[port].field <= target_nf_m1);
+      report_free[port] = i_cpl_valid[port] && !(report_named[port] && i_valid[report_index[port]]);
+      report_range[port] = i_cpl_valid[port] && report_named[port] && i_valid[report_index[port]]
+          && !in_range;
+      report_dup[port] = i_cpl_valid[port] && report_named[port] && i_valid[report_index[port]]
+          && in_range && (((report_bit[port] & done_r[report_index[port]]) != '0) || same_earlier);
+      report_accept[port] = i_rst_n && i_cpl_valid[port] && report_named[port]
+          && i_valid[report_index[port]] && (i_cpl[port].field <= target_nf_m1);
     end
   end
 
@@ -287,12 +292,6 @@ module avc_completion
 
   a_dup_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) report_dup == '0);
-
-  for (genvar port = 0; port < NUM_FUS; port++) begin : g_port_checks
-    a_report_tag_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cpl_valid[port] |-> 32'(i_cpl[port].tag) < NUM_ENTRIES);
-  end
 
   logic [NUM_ENTRIES-1:0] report_fresh;
 
