@@ -95,9 +95,10 @@ package avc_pkg;
     ERR_CE_HANDSHAKE   = 5,
     ERR_GROUP_RANGE    = 6,
     ERR_XLATE_FREE     = 7,
-    ERR_SEGMENT_RANGE  = 8
+    ERR_SEGMENT_RANGE  = 8,
+    ERR_WRITE_DONE     = 9
   } err_bit_e;
-  localparam int ERR_W = 9;
+  localparam int ERR_W = 10;
 
   typedef logic [SCALAR_TAG_W-1:0] scalar_tag_t;
   typedef logic [TAG_W-1:0] vcu_tag_t;

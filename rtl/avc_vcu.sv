@@ -12,6 +12,7 @@ module avc_vcu
   import avc_pkg::ERR_REPORT_FREE;
   import avc_pkg::ERR_FLUSH_RESOLVED;
   import avc_pkg::ERR_GROUP_RANGE;
+  import avc_pkg::ERR_WRITE_DONE;
   import avc_pkg::ERR_XLATE_RANGE;
   import avc_pkg::ERR_XLATE_FREE;
   import avc_pkg::ERR_CE_HANDSHAKE;
@@ -199,6 +200,7 @@ module avc_vcu
   logic xlate_err_free;
   logic grant_err_free;
   logic grant_err_range;
+  logic grant_err_done;
   logic [ERR_W-1:0] error_pulse;
   logic [ERR_W-1:0] err_status_r;
 
@@ -393,6 +395,8 @@ module avc_vcu
       .i_drain           (drain),
       .i_cleared         (cleared),
       .i_frontier        (frontier),
+      .i_finished        (finished),
+      .i_done_groups     (done_groups),
       .i_decided         (decided),
       .i_stop            (stop),
       .i_reserved_valid  (reserved_valid),
@@ -412,7 +416,8 @@ module avc_vcu
       .o_release_limit   (release_limit),
       .o_released        (released),
       .o_err_free        (grant_err_free),
-      .o_err_range       (grant_err_range)
+      .o_err_range       (grant_err_range),
+      .o_err_done        (grant_err_done)
   );
 
   avc_fault_horizon #(
@@ -575,6 +580,7 @@ module avc_vcu
     error_pulse[ERR_XLATE_FREE] = error_pulse[ERR_XLATE_FREE] || xlate_err_free;
     error_pulse[ERR_REPORT_FREE] = error_pulse[ERR_REPORT_FREE] || grant_err_free;
     error_pulse[ERR_GROUP_RANGE] = error_pulse[ERR_GROUP_RANGE] || grant_err_range;
+    error_pulse[ERR_WRITE_DONE] = error_pulse[ERR_WRITE_DONE] || grant_err_done;
     error_pulse[ERR_FLUSH_RESOLVED] = error_pulse[ERR_FLUSH_RESOLVED] || flush_err_resolved;
     error_pulse[ERR_CE_HANDSHAKE] = error_pulse[ERR_CE_HANDSHAKE] || ce_err_handshake;
   end

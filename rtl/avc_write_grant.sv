@@ -42,7 +42,7 @@ module avc_write_grant
     input vcu_tag_t i_head,
     input logic [NUM_ENTRIES-1:0] i_kill_mask,
     // verilator lint_off UNUSEDSIGNAL
-    // Retirement is only checked by an assertion here.
+    // Retirement is only checked by assertions here.
     input logic i_retire,
     // verilator lint_on UNUSEDSIGNAL
     input logic i_drain,
@@ -50,6 +50,10 @@ module avc_write_grant
     // Translation state
     input logic [NUM_ENTRIES-1:0] i_cleared,
     input logic [VL_W-1:0] i_frontier[NUM_ENTRIES],
+
+    // Completed groups
+    input logic [NUM_ENTRIES-1:0] i_finished,
+    input logic [ MAX_GROUPS-1:0] i_done_groups[NUM_ENTRIES],
 
     // Stop points and the reserved slot
     input logic [NUM_ENTRIES-1:0] i_decided,
@@ -81,7 +85,8 @@ module avc_write_grant
 
     // Protocol errors
     output logic o_err_free,
-    output logic o_err_range
+    output logic o_err_range,
+    output logic o_err_done
 );
 
   localparam int GROUP_INDEX_W = $clog2(MAX_GROUPS);
@@ -138,9 +143,11 @@ module avc_write_grant
   // Request checks
   logic [NUM_FUS-1:0] req_free;
   logic [NUM_FUS-1:0] req_outside;
+  logic [NUM_FUS-1:0] req_done;
   logic [MAX_GROUPS-1:0] req_flat[NUM_FUS];
   logic err_free_r;
   logic err_range_r;
+  logic err_done_r;
 
   // Granted groups
   logic [NUM_FUS-1:0] grant_valid_r;
@@ -196,14 +203,16 @@ module avc_write_grant
   // The reserved entry is older than every table entry although the head has
   // moved past it, so it is taken out of the age order. It is write-enabled
   // on its own, and while it is held no table entry is granted anything, not
-  // even by the store unit.
+  // even by the store unit. An entry that has completed every group it owes
+  // gets no grant, so nothing is granted to an entry in its retire cycle.
   always_comb begin
     older_cleared = reserved_hit |
         (none_older(mem_blocking, i_head) & ~{NUM_ENTRIES{i_reserved_valid}});
     write_enable = i_valid & i_resolved & older_cleared;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic [MAX_GROUPS-1:0] groups;
-      groups = i_entry[e].elem_group_mask[MAX_GROUPS-1:0] & keep_elem_groups[e];
+      groups = i_entry[e].elem_group_mask[MAX_GROUPS-1:0] & keep_elem_groups[e] &
+          {MAX_GROUPS{!i_finished[e]}};
       store_ok[e] = (i_valid[e] && (!i_reserved_valid || reserved_hit[e])) ? groups : '0;
       arith_ok[e] = write_enable[e] ? groups : '0;
       load_ok[e] = arith_ok[e] & load_ready[e];
@@ -215,6 +224,7 @@ module avc_write_grant
     for (int f = 0; f < NUM_FUS; f++) begin
       logic [MAX_GROUPS-1:0] group_ok;
       logic [MAX_GROUPS-1:0] group_in;
+      logic [MAX_GROUPS-1:0] group_done;
       logic [FIELDS-1:0] fields;
       logic [FIELD_W-1:0] nf_m1;
       logic entry_valid;
@@ -224,6 +234,7 @@ module avc_write_grant
 
       group_ok = '0;
       group_in = '0;
+      group_done = '0;
       fields = '0;
       nf_m1 = '0;
       entry_valid = 1'b0;
@@ -240,6 +251,8 @@ module avc_write_grant
           group_ok = group_ok | ({MAX_GROUPS{hit}} & arith_ok[e]);
         end
         group_in = group_in | ({MAX_GROUPS{hit}} & i_entry[e].elem_group_mask[MAX_GROUPS-1:0]);
+        group_done = group_done |
+            ({MAX_GROUPS{hit}} & i_done_groups[e] & i_entry[e].group_mask[MAX_GROUPS-1:0]);
         fields = fields | ({FIELDS{hit}} & field_ok[e]);
         nf_m1 = nf_m1 | ({FIELD_W{hit}} & i_entry[e].nf_m1);
         entry_valid = entry_valid | (hit & i_valid[e]);
@@ -261,6 +274,10 @@ module avc_write_grant
       for (int g = 0; g < MAX_GROUPS; g++) begin
         req_flat[f][g] = flat == FLAT_W'(g);
       end
+
+      // Flag a request for a group that has completed
+      req_done[f] = i_wr_req_valid[f] && entry_valid && !req_outside[f] &&
+          ((req_flat[f] & group_done) != '0);
     end
   end
 
@@ -269,14 +286,17 @@ module avc_write_grant
     if (!i_rst_n) begin
       err_free_r  <= 1'b0;
       err_range_r <= 1'b0;
+      err_done_r  <= 1'b0;
     end else begin
       err_free_r  <= |req_free && !i_drain;
       err_range_r <= |req_outside;
+      err_done_r  <= |req_done;
     end
   end
 
   assign o_err_free  = err_free_r;
   assign o_err_range = err_range_r;
+  assign o_err_done  = err_done_r;
 
   // Register the grants
   // The bank is written one cycle later to keep the request path short, and
@@ -462,7 +482,7 @@ module avc_write_grant
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
   // Error pulses, grant valids and the release valid
-  localparam int UNGATED_FLOPS = 3 + NUM_FUS;
+  localparam int UNGATED_FLOPS = 4 + NUM_FUS;
 
   int unsigned total_flops;
   int unsigned enabled_flops;
@@ -521,7 +541,7 @@ module avc_write_grant
 
   a_release_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_rel_valid, o_wr_grant, o_err_free, o_err_range}
+      {o_rel_valid, o_wr_grant, o_err_free, o_err_range, o_err_done}
   ) && (!o_rel_valid || !$isunknown(
       o_rel
   )));
@@ -552,6 +572,10 @@ module avc_write_grant
 
     a_hold_blocks_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_hold |-> !o_wr_grant[f]);
+
+    a_no_grant_retiring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] && i_retire |->
+        !retire_hit[req_entry[f]]);
 
     a_reserved_blocks_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_grant[f] && i_reserved_valid |->
@@ -584,6 +608,9 @@ module avc_write_grant
 
   a_request_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|req_outside));
+
+  a_request_not_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|req_done));
 `endif
 
 endmodule

@@ -64,6 +64,7 @@
 #define AVC_ERR_GROUP_RANGE    6u
 #define AVC_ERR_XLATE_FREE     7u
 #define AVC_ERR_SEGMENT_RANGE  8u
-#define AVC_ERR_WIDTH          9u
+#define AVC_ERR_WRITE_DONE     9u
+#define AVC_ERR_WIDTH          10u
 
 #endif /* AVC_REGS_H */
