@@ -935,8 +935,9 @@ A cycle T starts a request when all of these hold in T:
 5. The progress condition holds, which is true when at least one of these
    holds:
 
-   a. An entry has retired after the last accept cycle, or since reset when
-      there was no accept (a retirement in T counts).
+   a. An entry has retired after the last accept cycle that was not
+      ``idle``, or since reset when there was no such accept (a retirement
+      in T counts).
    b. A table entry has written (see "Interrupt point").
    c. The oldest table entry is resolved and is not a memory entry.
    d. The table is empty and no instruction is dispatched in T.
@@ -1008,7 +1009,7 @@ Progress and latency
 
 The start rule guarantees progress without any help from the scalar core. An
 accept kills the oldest table entry only when an entry has retired since the
-previous accept. In every other accept the table is empty, or the oldest
+last accept that was not ``idle``. In every other accept the table is empty, or the oldest
 entry completes before the interrupt is taken (it lies before a written entry
 or is the point of an ``after`` accept), or it is stopped above its vstart
 (it has written). Between two accepts the oldest
@@ -1089,8 +1090,8 @@ granted yet still counts as below S.
      - ``idle`` high, ``after`` low, ``stag``, ``tag`` and ``vstart`` 0
      - Nothing
 
-"Since the last accept" in the third and fourth rows counts retirements up
-to and including T. The kill follows the rules under "Kills and the drain
+"Since the last accept" in the third and fourth rows means since the last
+accept that was not ``idle``, and counts retirements up to and including T. The kill follows the rules under "Kills and the drain
 window", with its broadcast in the cycle after the accept. It names only the
 entries still valid in the accept cycle, so when a flush has already removed
 all of them no broadcast follows. In the accept cycle the block forgets its

@@ -54,8 +54,8 @@ module avc_fault_horizon
     input logic [CAUSE_W-1:0] i_fault_cause[NUM_ENTRIES],
     input logic [TVAL_W-1:0] i_fault_tval[NUM_ENTRIES],
 
-    // Interrupt hold and stop mark
-    input logic                i_irq_hold,
+    // Interrupt accept and stop mark
+    input logic                i_irq_accept,
     input logic                i_irq_stop_valid,
     input vcu_tag_t            i_irq_stop_tag,
     input logic     [VL_W-1:0] i_irq_stop,
@@ -176,9 +176,10 @@ module avc_fault_horizon
 
   // Decide the oldest unanswered entry when its fault has settled
   // Every candidate blocks the prefix, so at most one has only answered or
-  // cleared entries before it.
+  // cleared entries before it. Nothing is decided in an interrupt accept
+  // cycle, where every candidate is killed or stopped below its fault.
   always_comb begin
-    candidate = table_valid & i_settled & ~i_cleared & ~answered_r & ~{NUM_ENTRIES{i_irq_hold}};
+    candidate = table_valid & i_settled & ~i_cleared & ~answered_r & ~{NUM_ENTRIES{i_irq_accept}};
     decide_hit = candidate & older_ready;
     decide_valid = |decide_hit;
     decide_tag = '0;
@@ -444,8 +445,17 @@ module avc_fault_horizon
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !answer_enable |->
       answered_nxt == answered_r && decided_nxt == decided_r);
 
-  a_hold_blocks_decision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_hold |-> !decide_valid);
+  a_accept_blocks_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_accept |-> !decide_valid);
+
+  // An entry that would be decided in an accept cycle is killed or stopped by it
+  logic [NUM_ENTRIES-1:0] accept_open;
+
+  assign accept_open = table_valid & i_settled & ~i_cleared & ~answered_r & older_ready &
+      ~i_kill_mask & ~irq_stop_hit;
+
+  a_accept_leaves_no_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_accept |-> accept_open == '0);
 
   a_irq_stop_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,12 +30,15 @@ module avc_irq_ctrl
 
     // Table state
     input logic [NUM_ENTRIES-1:0] i_valid,
+    input logic [NUM_ENTRIES-1:0] i_resolved,
     // verilator lint_off UNUSEDSIGNAL
     // Only the fields that choose the point and the stop are read.
     input entry_t i_entry[NUM_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
     input vcu_tag_t i_head,
     input logic i_reserved_valid,
+    input logic i_alloc,
+    input logic i_retire,
 
     // Events, stops and kills
     input logic [NUM_ENTRIES-1:0] i_decided,
@@ -137,11 +140,42 @@ module avc_irq_ctrl
   // Look for an event that is outstanding now
   // A decided valid entry has an event that has not yet retired or been
   // killed, or was stopped by an earlier accept. The reserved slot holds only
-  // decided entries, and a decision in this cycle counts too.
+  // decided entries.
   assign decided_any = (|(i_valid & i_decided)) || i_reserved_valid;
-  assign may_start = i_irq_pending && armed_r && (phase_r == PHASE_IDLE) && !decided_any;
-  assign start = may_start && !i_decide_valid;
-  assign cancel = |i_kill_mask;
+
+  // Progress and the accept payload
+  logic retired_r;
+  logic table_empty;
+  logic head_plain;
+  logic force_head;
+  logic progress;
+  irq_accept_t accept_payload_r;
+
+  // Entries that have written, from the point search below
+  logic [NUM_ENTRIES-1:0] written;
+  index_t head_index;
+
+  assign head_index = i_head[ENTRY_BITS-1:0];
+  assign table_empty = !(|i_valid);
+
+  // Check that the oldest entry gets somewhere before it can be killed again
+  // An accept kills an unwritten head only when an entry has retired since the
+  // last accept that was not idle. Without one, a resolved arithmetic head
+  // cannot trap, so the point goes after it and it completes, and a memory
+  // head must write first.
+  // An empty table may start only when nothing is dispatched into it, because
+  // that instruction would be the head that the accept kills.
+  assign head_plain = i_valid[head_index] && i_resolved[head_index] &&
+      (i_entry[head_index].op_class != FU_LOAD) && (i_entry[head_index].op_class != FU_STORE);
+  assign force_head = !retired_r && head_plain;
+  assign progress = retired_r || (|written) || head_plain;
+
+  // A trap or trim decided in the start cycle stops the start, and one in a
+  // hold cycle cancels the request, so no decision ever waits for it
+  assign may_start = i_irq_pending && armed_r && (phase_r == PHASE_IDLE) && !decided_any &&
+      (progress || table_empty);
+  assign start = may_start && !i_decide_valid && (progress || !i_alloc);
+  assign cancel = i_decide_valid;
 
   // Step the request
   always_comb begin
@@ -157,26 +191,25 @@ module avc_irq_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r  <= PHASE_IDLE;
-      armed_r  <= 1'b1;
-      hold_r   <= 1'b0;
-      accept_r <= 1'b0;
+      phase_r   <= PHASE_IDLE;
+      armed_r   <= 1'b1;
+      hold_r    <= 1'b0;
+      accept_r  <= 1'b0;
+      retired_r <= 1'b1;
     end else begin
-      phase_r  <= phase_nxt;
-      armed_r  <= armed_nxt;
-      hold_r   <= phase_nxt != PHASE_IDLE;
-      accept_r <= phase_nxt == PHASE_ACCEPT;
+      phase_r   <= phase_nxt;
+      armed_r   <= armed_nxt;
+      hold_r    <= phase_nxt != PHASE_IDLE;
+      accept_r  <= phase_nxt == PHASE_ACCEPT;
+      retired_r <= !(accept_r && !accept_payload_r.idle) && (retired_r || i_retire);
     end
   end
 
   // Mark the entries that have written
   // A store has written once its release limit passed vstart. Store data in
   // the store buffer changes no architectural state, so its grants do not count.
-  logic [NUM_ENTRIES-1:0] written;
-  index_t head_index;
+  logic [NUM_ENTRIES-1:0] candidates;
   index_t youngest;
-
-  assign head_index = i_head[ENTRY_BITS-1:0];
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -188,17 +221,22 @@ module avc_irq_ctrl
     end
   end
 
-  assign youngest = youngest_of(written, head_index);
+  // Count a head that must complete as written, with nothing granted
+  always_comb begin
+    candidates = written;
+    candidates[head_index] = written[head_index] || force_head;
+  end
+
+  assign youngest = youngest_of(candidates, head_index);
 
   // Register the point in the first hold cycle
-  // The point is the youngest written entry, or the head when nothing has written.
+  // The point is the youngest candidate, or the head when there is none.
   logic   choose_gclk;
   index_t point_index_r;
   logic   found_r;
-  logic   empty_r;
 
   avc_clock_gate #(
-      .FLOPS(ENTRY_BITS + 2)
+      .FLOPS(ENTRY_BITS + 1)
   ) u_choose_gate (
       .i_clk    (i_clk),
       .i_enable (phase_r == PHASE_HOLD1),
@@ -207,9 +245,8 @@ module avc_irq_ctrl
   );
 
   always_ff @(posedge choose_gclk) begin
-    point_index_r <= (|written) ? youngest : head_index;
-    found_r <= |written;
-    empty_r <= !(|i_valid);
+    point_index_r <= (|candidates) ? youngest : head_index;
+    found_r <= |candidates;
   end
 
   // Read the entry at the point
@@ -258,7 +295,9 @@ module avc_irq_ctrl
     end
   end
 
-  // Find the stop of the written entry
+  // Find the stop of the chosen entry
+  // A forced head has nothing granted, so its stop is not above its vstart and
+  // the accept goes after it.
   logic chosen_memory;
   logic chosen_store;
   logic [MAX_GROUPS-1:0] chosen_groups;
@@ -279,11 +318,17 @@ module avc_irq_ctrl
     if (shift < 0) shift = 0;
     group_end = VL_W'(groups_through(elem_granted)) << shift;
     stop_point = chosen_store ? chosen_release : group_end;
-    stops = found_r && can_stop && (stop_point < chosen_evl);
+    stops = found_r && can_stop && (stop_point < chosen_evl) && (stop_point > VL_W'(chosen.vstart));
   end
 
   // Build the accept
+  // A flush in a hold cycle never removes a candidate, which is resolved,
+  // but it can empty the table under an unwritten head, and the accept is then
+  // idle.
   irq_accept_t accept_nxt;
+  logic empty_left;
+
+  assign empty_left = !(|(i_valid & ~i_kill_mask));
 
   always_comb begin
     accept_nxt = '0;
@@ -292,7 +337,7 @@ module avc_irq_ctrl
       accept_nxt.tag    = vcu_tag_t'(point_index_r);
       accept_nxt.after  = !stops;
       accept_nxt.vstart = stops ? stop_point[VSTART_W-1:0] : '0;
-    end else if (!empty_r) begin
+    end else if (!empty_left) begin
       accept_nxt.stag   = chosen.stag;
       accept_nxt.tag    = vcu_tag_t'(point_index_r);
       accept_nxt.vstart = chosen_release[VSTART_W-1:0];
@@ -302,21 +347,21 @@ module avc_irq_ctrl
   end
 
   // Mark the entries that the accept kills
-  // The table does not change between the hold cycles and the accept, so the
-  // mask is built here and the accept cycle only applies it. With no written
-  // entry the point is the head, and every valid entry goes.
+  // Only a flush can change the table between the hold cycles and the accept,
+  // and it only removes entries, so the mask is built here and the squash unit
+  // keeps the bits that are still valid. With no candidate the point is the
+  // head, and every valid entry goes.
   logic [NUM_ENTRIES-1:0] point_mask;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      point_mask[e] = i_valid[e] &&
+      point_mask[e] = i_valid[e] && !i_kill_mask[e] &&
           (!found_r || ((index_t'(e) - head_index) > (point_index_r - head_index)));
     end
   end
 
   // Register the accept in the second hold cycle
   logic accept_gclk;
-  irq_accept_t accept_payload_r;
   logic [NUM_ENTRIES-1:0] point_mask_r;
   logic stop_mark_r;
   logic [VL_W-1:0] stop_r;
@@ -354,8 +399,8 @@ module avc_irq_ctrl
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  // Phase, armed, hold and accept
-  localparam int UNGATED_FLOPS = 5;
+  // Phase, armed, hold, accept and the retirement flag
+  localparam int UNGATED_FLOPS = 6;
 
   int unsigned total_flops;
   int unsigned enabled_flops;
@@ -415,17 +460,32 @@ module avc_irq_ctrl
 
   a_head_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_HOLD2 && !found_r && !empty_r |-> point_index_r == head_index &&
+      phase_r == PHASE_HOLD2 && !found_r && !empty_left |-> point_index_r == head_index &&
       chosen_release == VL_W'(i_entry[head_index].vstart));
 
-  // Nothing retires, dispatches or is killed between the choice and the accept
-  a_table_still :
+  // Nothing retires or dispatches between the choice and the accept, and a
+  // flush only removes entries
+  a_table_shrinks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_HOLD2 || phase_r == PHASE_ACCEPT |-> $stable(
+      phase_r == PHASE_HOLD2 || phase_r == PHASE_ACCEPT |-> (i_valid & ~$past(
       i_valid
-  ) && $stable(
+  )) == '0 && $stable(
       i_head
   ));
+
+  a_decision_cancels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PHASE_HOLD1 || phase_r == PHASE_HOLD2) && i_decide_valid |=>
+      phase_r == PHASE_IDLE && !accept_r);
+
+  a_flush_keeps_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PHASE_HOLD2 || phase_r == PHASE_ACCEPT) && found_r |-> i_valid[point_index_r]);
+
+  // An unwritten head is killed only after a retirement since the last accept
+  a_head_kill_after_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept_valid && !o_accept.idle && !found_r |-> retired_r);
 
   a_stop_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stop_hit & ~stop_inside) == '0);

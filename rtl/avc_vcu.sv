@@ -443,7 +443,7 @@ module avc_vcu
       .i_fault_elem     (fault_elem),
       .i_fault_cause    (fault_cause),
       .i_fault_tval     (fault_tval),
-      .i_irq_hold       (irq_hold),
+      .i_irq_accept     (irq_accept_valid),
       .i_irq_stop_valid (irq_stop_valid),
       .i_irq_stop_tag   (irq_stop_tag),
       .i_irq_stop       (irq_stop),
@@ -529,9 +529,12 @@ module avc_vcu
       .o_accept_valid  (irq_accept_valid),
       .o_accept        (o_irq_accept),
       .i_valid         (valid),
+      .i_resolved      (resolved),
       .i_entry         (entry),
       .i_head          (head),
       .i_reserved_valid(reserved_valid),
+      .i_alloc         (alloc),
+      .i_retire        (retire),
       .i_decided       (decided),
       .i_stop          (stop),
       .i_decide_valid  (decide_valid),
@@ -712,7 +715,10 @@ module avc_vcu
 
   a_irq_hold_stops_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_hold |-> !(|wr_grant) && !retire &&
-      !o_disp_ready && !decide_valid);
+      !o_disp_ready);
+
+  a_irq_accept_stops_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_accept_valid |-> !decide_valid);
 
   a_irq_hold_stops_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_hold |-> !rel_valid);
