@@ -222,9 +222,11 @@ module avc_irq_ctrl
   end
 
   // Count a head that must complete as written, with nothing granted
+  // Every written entry is resolved already. The AND states it here, so that
+  // no flush can remove the chosen point before the accept.
   always_comb begin
-    candidates = written;
-    candidates[head_index] = written[head_index] || force_head;
+    candidates = written & i_resolved;
+    candidates[head_index] = candidates[head_index] || force_head;
   end
 
   assign youngest = youngest_of(candidates, head_index);
