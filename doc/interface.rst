@@ -1055,8 +1055,8 @@ Interrupt point
 
 The point is chosen from the entries valid in T + 1, with the groups granted
 up to T and the release limits of that cycle. An entry has written when it is
-not a store and has a granted group, or when it is a store whose release
-limit is above its vstart. Data handed to the store buffer does not count,
+resolved and either is not a store and has a granted group, or is a store
+whose release limit is above its vstart. Data handed to the store buffer does not count,
 because it changes no architectural state. Y is the youngest entry that has
 written.
 

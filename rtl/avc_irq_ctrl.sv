@@ -152,10 +152,15 @@ module avc_irq_ctrl
   irq_accept_t accept_payload_r;
 
   // Entries that have written, from the point search below
+  // A grant to the store unit needs no resolution, so the store unit alone can
+  // write an unresolved entry of another class. Only resolved entries count,
+  // so that no flush can remove the chosen point before the accept.
   logic [NUM_ENTRIES-1:0] written;
+  logic [NUM_ENTRIES-1:0] written_resolved;
   index_t head_index;
 
   assign head_index = i_head[ENTRY_BITS-1:0];
+  assign written_resolved = written & i_resolved;
   assign table_empty = !(|i_valid);
 
   // Check that the oldest entry gets somewhere before it can be killed again
@@ -168,7 +173,7 @@ module avc_irq_ctrl
   assign head_plain = i_valid[head_index] && i_resolved[head_index] &&
       (i_entry[head_index].op_class != FU_LOAD) && (i_entry[head_index].op_class != FU_STORE);
   assign force_head = !retired_r && head_plain;
-  assign progress = retired_r || (|written) || head_plain;
+  assign progress = retired_r || (|written_resolved) || head_plain;
 
   // A trap or trim decided in the start cycle stops the start, and one in a
   // hold cycle cancels the request, so no decision ever waits for it
@@ -222,10 +227,8 @@ module avc_irq_ctrl
   end
 
   // Count a head that must complete as written, with nothing granted
-  // Every written entry is resolved already. The AND states it here, so that
-  // no flush can remove the chosen point before the accept.
   always_comb begin
-    candidates = written & i_resolved;
+    candidates = written_resolved;
     candidates[head_index] = candidates[head_index] || force_head;
   end
 
