@@ -224,7 +224,8 @@ combination that the interface specification rules out has no bin.
    * - Settled query
      - ``o_flagq_settled`` high and low in the cycle after a query
 
-No trap or trim is decided in the hold and accept cycles of an interrupt, so
-an accept never shares a cycle with a decision. The pair is covered by a
-request pending in the decision cycle. Dispatch is held from the first hold
+No trap or trim is decided in the accept cycle of an interrupt, so an accept
+never shares a cycle with a decision. The pair is covered by a request pending
+in the decision cycle and by decisions in the hold cycles, which supersede the
+request. Dispatch is held from the first hold
 cycle to the accept cycle, so an accept never meets a dispatch.
