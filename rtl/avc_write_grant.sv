@@ -200,7 +200,7 @@ module avc_write_grant
       // Fold the completed groups to element groups, each done when every field is
       done_elem_groups[e] = '0;
       for (int nf = 1; nf <= FIELDS; nf++) begin
-        if (i_entry[e].nf_m1 == FIELD_W'(nf - 1)) begin
+        if (int'(i_entry[e].nf_m1) == nf - 1) begin
           for (int g = 0; g < MAX_GROUPS; g++) begin
             done_elem_groups[e][g] = 1'b1;
             for (int field = 0; field < nf; field++) begin
