@@ -198,16 +198,12 @@ module avc_write_grant
       end
 
       // Fold the completed groups to element groups, each done when every field is
-      done_elem_groups[e] = '0;
+      // Flat group j belongs to element group j / nf.
+      done_elem_groups[e] = '1;
       for (int nf = 1; nf <= FIELDS; nf++) begin
         if (int'(i_entry[e].nf_m1) == nf - 1) begin
-          for (int g = 0; g < MAX_GROUPS; g++) begin
-            done_elem_groups[e][g] = 1'b1;
-            for (int field = 0; field < nf; field++) begin
-              if (g * nf + field < MAX_GROUPS) begin
-                done_elem_groups[e][g] = done_elem_groups[e][g] && i_done_groups[e][g*nf+field];
-              end
-            end
+          for (int j = 0; j < MAX_GROUPS; j++) begin
+            if (!i_done_groups[e][j]) done_elem_groups[e][j/nf] = 1'b0;
           end
         end
       end
