@@ -965,11 +965,12 @@ cycle.
 
 A grant or retirement that falls due in a hold or accept cycle takes place in
 the first later cycle that is neither. The grant and retirement latencies
-under "Write requests and grants" and "Retirement" count only cycles that are
-neither hold nor accept cycles. Translation and completion reports,
-resolution, cannot-trap answers, trap and trim decisions and flushes go on as
-usual in hold cycles, and the trap and trim latency under "Faults, traps and
-trims" holds with no exception.
+under "Write grant" and "Retirement" count only cycles that are neither hold
+nor accept cycles. Translation and completion reports, resolution, cannot-trap
+answers, trap and trim decisions and flushes go on as usual in hold cycles,
+and the trap and trim latency under "Faults, traps and trims" holds with no
+exception. A cannot-trap answer decided in the second hold cycle can name the
+point on ``o_ans_stag`` in the accept cycle.
 
 The table below gives the outcome when a trap or trim decision or a flush
 meets a request. A flush that kills nothing changes nothing.
