@@ -235,13 +235,15 @@ module avc_irq_ctrl
   assign youngest = youngest_of(candidates, head_index);
 
   // Register the point in the first hold cycle
-  // The point is the youngest candidate, or the head when there is none.
+  // The point is the youngest candidate, or the head when there is none. With
+  // no written entry a candidate can only be the forced head.
   logic   choose_gclk;
   index_t point_index_r;
   logic   found_r;
+  logic   forced_r;
 
   avc_clock_gate #(
-      .FLOPS(ENTRY_BITS + 1)
+      .FLOPS(ENTRY_BITS + 2)
   ) u_choose_gate (
       .i_clk    (i_clk),
       .i_enable (phase_r == PHASE_HOLD1),
@@ -252,6 +254,7 @@ module avc_irq_ctrl
   always_ff @(posedge choose_gclk) begin
     point_index_r <= (|candidates) ? youngest : head_index;
     found_r <= |candidates;
+    forced_r <= !(|written_resolved);
   end
 
   // Read the entry at the point
@@ -301,8 +304,8 @@ module avc_irq_ctrl
   end
 
   // Find the stop of the chosen entry
-  // A forced head has nothing granted, so its stop is not above its vstart and
-  // the accept goes after it.
+  // A forced head has nothing granted and never stops, so the accept goes
+  // after it.
   logic chosen_memory;
   logic chosen_store;
   logic [MAX_GROUPS-1:0] chosen_groups;
@@ -323,7 +326,7 @@ module avc_irq_ctrl
     if (shift < 0) shift = 0;
     group_end = VL_W'(groups_through(elem_granted)) << shift;
     stop_point = chosen_store ? chosen_release : group_end;
-    stops = found_r && can_stop && (stop_point < chosen_evl) && (stop_point > VL_W'(chosen.vstart));
+    stops = found_r && !forced_r && can_stop && (stop_point < chosen_evl);
   end
 
   // Build the accept
