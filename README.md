@@ -86,12 +86,15 @@ each step.
   accepts, applied to the table's next state, with the kill broadcast and the
   drain window. A trapping or interrupted entry that still owes lower groups
   retires from a reserved slot while the table accepts new instructions.
-- Interrupts: a two-cycle hold of grants, releases, decisions, retirement and
-  dispatch, then an accept that stops a multi-group arithmetic instruction, a
-  load or a store at its written prefix, or lands after a reduction or another
-  `no_stop` instruction, with vstart written on retirement. When no trap,
-  trim or stopped entry is outstanding and no flush cancels the request, the
-  accept comes 3 cycles after the request.
+- Interrupts: a two-cycle hold of grants, releases, retirement and dispatch,
+  then an accept that stops a multi-group arithmetic instruction, a load or a
+  store at its written prefix, or lands after a reduction or another `no_stop`
+  instruction, with vstart written on retirement. Trap and trim decisions are
+  never held: one in a hold cycle supersedes the request. Flushes never
+  cancel a request, and the block guarantees forward progress between
+  accepts on its own. When no trap, trim or stopped entry is outstanding, the
+  accept comes 3 cycles after the request behind any resolved instruction
+  that is not a memory access, whatever flushes arrive.
 - Accrued flags per group, the settled query, and in-order retirement at one a
   cycle with the complete, trapped, trimmed and interrupted outcomes. A slot
   retiring in a cycle counts as free for dispatch in that cycle.
@@ -138,19 +141,19 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests | all pass | 125 of 125 | `make test` |
+| Tests | all pass | 118 of 125, the 7 failures listed under known issues | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
 | Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 3 cycles over 546 and 788 accepts on two seeds | `make test TESTS=tb:irq_latency` |
-| Flops enabled after 32 idle cycles, every request low | at most 5% | 171 of 8,738 (1.96%), counts that match the netlist | `make test TESTS=tb:power_idle` |
+| Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,740 (1.99%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +18.8 ps | `make synth` |
-| Area and flops before placement | none | 7,774.5 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +13.2 ps | `make synth` |
+| Area and flops before placement | none | 7,888.9 um2, 8,760 flops, 8,586 behind clock gates, 19 more than the RTL declares (known issues) | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +43.8 ps and +68.7 ps | `make pnr` |
 | Worst setup and hold slack after routing, fast corner (BC) | not negative | +281.8 ps and +31.0 ps | `make pnr` |
 | Router DRC violations and unrouted nets | none | 0 and 0 of 67,796 nets | `make pnr` |
@@ -175,6 +178,10 @@ the gate-level run of `random_mix`.
 - The register header was compared with the package by reading both (error
   bits, retire outcomes, answer kinds and trap causes). No build step checks
   that they agree.
+- `make pnr` was not run again after the interrupt rework and the write
+  refusal for completed groups, so the layout, equivalence and gate-level
+  rows above come from the RTL before those changes. `make synth` was run
+  after them.
 
 ## Known issues
 
@@ -183,15 +190,23 @@ the gate-level run of `random_mix`.
   come far beyond 12 cycles after the request, because it waits for the load
   to retire (design review I2). Stopping inside the arithmetic instruction
   would make the scalar core withdraw a trap it has already been sent.
-- A flush that kills an entry in either hold cycle cancels the interrupt
-  request, which starts again. Flushes arriving every third cycle can delay the
-  accept without bound, and a cancelled request delays a trap decision by up
-  to two cycles, so the trap report can come 6 cycles after its settling
-  report instead of 4 (design review I3 and I5).
-- The block has no forward-progress rule for interrupts of its own. A scalar
-  core that raised a new request before the interrupted program retired an
-  instruction could kill the head again and again. The scalar model of the
-  testbench waits for one retirement after each accept.
+- Seven tests fail: `irq_with_trap`, `irq_with_flush`, `irq_random_mix`
+  seeds 1 to 3 and `irq_early` seeds 1 and 2. The testbench's reference model
+  still follows the earlier interrupt rules, in which a flush in a hold cycle
+  cancels the request, no decision is made in a hold cycle and a request may
+  kill an unwritten head again before anything retires. Each first error is
+  the block following the interface specification (a decision that
+  supersedes a request, an accept after a hold-cycle flush, or a request held
+  back for progress). No RTL assertion fires in any test.
+- `make synth` meets timing but fails its register check. Op-table entry 9
+  keeps 19 registers (its vstart, evl and two other stored bits) whose outputs
+  drive nothing, where every other entry keeps the 53 that the RTL declares.
+  The RTL before the interrupt rework synthesized with no mismatch. The cause
+  inside the synthesis run was not found.
+- After an accept, a request behind a memory head that has not written waits
+  until an entry retires or writes, so back-to-back requests behind a load
+  that waits on L2 are accepted only after its first grant (interface
+  specification, "Progress and latency").
 - Two of the six formal properties are not decided: the induction step of
   the retire-order property fails at depth 4, and the idle-progress property
   was not decided within 900 s. Both run in every simulation as bound
