@@ -325,9 +325,9 @@ and the RTL as shown.
        entry retires. The request was granted, and the write reached a slot
        that was handed to a new instruction in the same cycle.
      - Medium
-     - No request is granted for an element group whose every field has
-       completed, which covers every group a retiring entry could be granted,
-       and a request for a completed group sets the new sticky error bit
+     - No request is granted for an entry that has completed every group it
+       owes, which includes every entry in its retire cycle, and a request
+       for a completed group sets the new sticky error bit
        ``ERR_WRITE_DONE``.
      - ``dir_write_retiring``
 

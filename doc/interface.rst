@@ -518,12 +518,12 @@ assertion.
 
 A request for a group that has already completed is a protocol error
 (``ERR_WRITE_DONE``), because a group is never requested again after its
-grant. It is not granted when every field of its element group has completed,
-which for an access that is not a segment access means the group itself, and
-otherwise the rules above apply. An entry retires only once every group below
-its stop has completed, so a request for an entry that retires in the same
-cycle is never granted. It names either a completed group, which sets
-``ERR_WRITE_DONE``, or a group at or above a decided stop.
+grant. No request is granted for an entry that has completed every group it
+owes (see "Retirement" and "Stop point"), whatever group it names, and
+otherwise the rules above apply. An entry retires only in that state, so a
+request for an entry that retires in the same cycle is never granted. It names
+either a completed group, which sets ``ERR_WRITE_DONE``, or a group at or
+above a decided stop.
 
 Completion reports
 ------------------
@@ -1215,7 +1215,7 @@ combinational in the cycle named; every other output is a register.
      - Groups completed, with groups outside the entry set
    * - ``finished[N]``
      - completion
-     - retire
+     - retire, write grant
      - Comb: every group of the entry has completed, counting the reports
        registered in the previous cycle
    * - ``cleared[N]``

@@ -395,6 +395,7 @@ module avc_vcu
       .i_drain           (drain),
       .i_cleared         (cleared),
       .i_frontier        (frontier),
+      .i_finished        (finished),
       .i_done_groups     (done_groups),
       .i_decided         (decided),
       .i_stop            (stop),

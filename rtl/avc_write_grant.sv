@@ -52,7 +52,8 @@ module avc_write_grant
     input logic [VL_W-1:0] i_frontier[NUM_ENTRIES],
 
     // Completed groups
-    input logic [MAX_GROUPS-1:0] i_done_groups[NUM_ENTRIES],
+    input logic [NUM_ENTRIES-1:0] i_finished,
+    input logic [ MAX_GROUPS-1:0] i_done_groups[NUM_ENTRIES],
 
     // Stop points and the reserved slot
     input logic [NUM_ENTRIES-1:0] i_decided,
@@ -134,7 +135,6 @@ module avc_write_grant
   logic [MAX_GROUPS-1:0] load_ready[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] below_stop[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] keep_elem_groups[NUM_ENTRIES];
-  logic [MAX_GROUPS-1:0] done_elem_groups[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] store_ok[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] arith_ok[NUM_ENTRIES];
   logic [MAX_GROUPS-1:0] load_ok[NUM_ENTRIES];
@@ -196,17 +196,6 @@ module avc_write_grant
       for (int f = 0; f < FIELDS; f++) begin
         field_ok[e][f] = FIELD_W'(f) <= i_entry[e].nf_m1;
       end
-
-      // Fold the completed groups to element groups, each done when every field is
-      // Flat group j belongs to element group j / nf.
-      done_elem_groups[e] = '1;
-      for (int nf = 1; nf <= FIELDS; nf++) begin
-        if (int'(i_entry[e].nf_m1) == nf - 1) begin
-          for (int j = 0; j < MAX_GROUPS; j++) begin
-            if (!i_done_groups[e][j]) done_elem_groups[e][j/nf] = 1'b0;
-          end
-        end
-      end
     end
   end
 
@@ -214,9 +203,8 @@ module avc_write_grant
   // The reserved entry is older than every table entry although the head has
   // moved past it, so it is taken out of the age order. It is write-enabled
   // on its own, and while it is held no table entry is granted anything, not
-  // even by the store unit. An element group whose every field has completed
-  // is not granted again. A retiring entry has completed every group below its
-  // stop, so nothing is granted to it in its retire cycle.
+  // even by the store unit. An entry that has completed every group it owes
+  // gets no grant, so nothing is granted to an entry in its retire cycle.
   always_comb begin
     older_cleared = reserved_hit |
         (none_older(mem_blocking, i_head) & ~{NUM_ENTRIES{i_reserved_valid}});
@@ -224,7 +212,7 @@ module avc_write_grant
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic [MAX_GROUPS-1:0] groups;
       groups = i_entry[e].elem_group_mask[MAX_GROUPS-1:0] & keep_elem_groups[e] &
-          ~done_elem_groups[e];
+          {MAX_GROUPS{!i_finished[e]}};
       store_ok[e] = (i_valid[e] && (!i_reserved_valid || reserved_hit[e])) ? groups : '0;
       arith_ok[e] = write_enable[e] ? groups : '0;
       load_ok[e] = arith_ok[e] & load_ready[e];

@@ -147,13 +147,13 @@ Each of these has a directed test of its own, listed with the rest in
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
 | Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 3 cycles over 546 and 788 accepts on two seeds | `make test TESTS=tb:irq_latency` |
-| Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,740 (1.99%) | `make test TESTS=tb:power_idle` |
+| Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,741 (1.99%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +13.2 ps | `make synth` |
-| Area and flops before placement | none | 7,888.9 um2, 8,760 flops, 8,586 behind clock gates, 19 more than the RTL declares (known issues) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +11.8 ps | `make synth` |
+| Area and flops before placement | none | 7,860.1 um2, 8,741 flops, 8,567 behind clock gates | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +43.8 ps and +68.7 ps | `make pnr` |
 | Worst setup and hold slack after routing, fast corner (BC) | not negative | +281.8 ps and +31.0 ps | `make pnr` |
 | Router DRC violations and unrouted nets | none | 0 and 0 of 67,796 nets | `make pnr` |
@@ -198,11 +198,6 @@ the gate-level run of `random_mix`.
   the block following the interface specification (a decision that
   supersedes a request, an accept after a hold-cycle flush, or a request held
   back for progress). No RTL assertion fires in any test.
-- `make synth` meets timing but fails its register check. Op-table entry 9
-  keeps 19 registers (its vstart, evl and two other stored bits) whose outputs
-  drive nothing, where every other entry keeps the 53 that the RTL declares.
-  The RTL before the interrupt rework synthesized with no mismatch. The cause
-  inside the synthesis run was not found.
 - After an accept, a request behind a memory head that has not written waits
   until an entry retires or writes, so back-to-back requests behind a load
   that waits on L2 are accepted only after its first grant (interface
