@@ -150,7 +150,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,741 (1.99%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
-| Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
+| Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 1 of 6 proved unbounded after the interrupt rework: drain window (PDR). Store release, grants and flags pass their base case, but the induction step at depth 4 fails on the harness's interrupt lemma, and bounded to depth 12 they pass. Retire order and idle drain were not run | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +11.8 ps | `make synth` |
 | Area and flops before placement | none | 7,860.1 um2, 8,741 flops, 8,567 behind clock gates | `make synth` |
@@ -202,11 +202,18 @@ the gate-level run of `random_mix`.
   until an entry retires or writes, so back-to-back requests behind a load
   that waits on L2 are accepted only after its first grant (interface
   specification, "Progress and latency").
-- Two of the six formal properties are not decided: the induction step of
-  the retire-order property fails at depth 4, and the idle-progress property
-  was not decided within 900 s. Both run in every simulation as bound
-  assertions, and neither runs in CI (`formal/README.rst`).
-- Timing margins are thin: +18.8 ps before placement, +43.8 ps at the slow
+- The store release, grant and flags proofs are not decided since the
+  interrupt rework. The harness's interrupt lemma (`l_irq` in
+  `formal/avc_vcu_formal.sv`) is no longer inductive at depth 4, because a
+  flush no longer cancels a request, and it needs the resolution of the chosen
+  point to become so again. The three properties and the lemma hold to depth
+  12 from reset (`release_bmc`, `grant_bmc`, `flags_bmc`).
+- The retire-order and idle-progress properties were not decided before the
+  rework either: the induction step of the retire-order property fails at
+  depth 4, and the idle-progress property was not decided within 900 s. Both
+  run in every simulation as bound assertions, and neither runs in CI
+  (`formal/README.rst`).
+- Timing margins are thin: +11.8 ps before placement, +43.8 ps at the slow
   corner after routing, and unrelated one-line changes have moved the
   pre-placement slack by up to 60 ps.
 - QEMU raised no access fault for two PMP guards that covered a single
