@@ -182,6 +182,9 @@ the gate-level run of `random_mix`.
   refusal for completed groups, so the layout, equivalence and gate-level
   rows above come from the RTL before those changes. `make synth` was run
   after them.
+- `make coverage` was not run after the interrupt rework, so its two rows come
+  from the RTL before it. Of the mutant rows, only the fourteen on the changed
+  files were run again (all killed or proved equivalent).
 
 ## Known issues
 
