@@ -937,8 +937,9 @@ A cycle T starts a request when all of these hold in T:
    holds:
 
    a. An entry has retired after the last accept cycle that was not
-      ``idle``, or since reset when there was no such accept (a retirement
-      in T counts).
+      ``idle`` and before T. A reset counts as such a retirement, so the
+      first request after reset meets this condition. A retirement in T
+      itself counts from T + 1.
    b. A table entry has written (see "Interrupt point").
    c. The oldest table entry is resolved and is not a memory entry.
    d. The table is empty and no instruction is dispatched in T.
@@ -1093,7 +1094,8 @@ granted yet still counts as below S.
      - Nothing
 
 "Since the last accept" in the third and fourth rows means since the last
-accept that was not ``idle``, and counts retirements up to and including T. The kill follows the rules under "Kills and the drain
+accept that was not ``idle``, counts retirements before T, and counts a reset
+as a retirement. The kill follows the rules under "Kills and the drain
 window", with its broadcast in the cycle after the accept. It names only the
 entries still valid in the accept cycle, so when a flush has already removed
 all of them no broadcast follows. In the accept cycle the block forgets its
