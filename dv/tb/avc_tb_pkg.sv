@@ -25,5 +25,7 @@ package avc_tb_pkg;
   `include "avc_power_tests.svh"
   `include "avc_irq_tests.svh"
   `include "avc_cover_tests.svh"
+  `include "avc_stop_tests.svh"
+  `include "avc_irq_progress_tests.svh"
 
 endpackage

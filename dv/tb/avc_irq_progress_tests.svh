@@ -1,0 +1,1 @@
+// Interrupts with traps, flushes and back-to-back requests
