@@ -12,6 +12,7 @@ module avc_vcu
   import avc_pkg::ERR_REPORT_FREE;
   import avc_pkg::ERR_FLUSH_RESOLVED;
   import avc_pkg::ERR_GROUP_RANGE;
+  import avc_pkg::ERR_WRITE_DONE;
   import avc_pkg::ERR_XLATE_RANGE;
   import avc_pkg::ERR_XLATE_FREE;
   import avc_pkg::ERR_CE_HANDSHAKE;
@@ -199,6 +200,7 @@ module avc_vcu
   logic xlate_err_free;
   logic grant_err_free;
   logic grant_err_range;
+  logic grant_err_done;
   logic [ERR_W-1:0] error_pulse;
   logic [ERR_W-1:0] err_status_r;
 
@@ -393,6 +395,8 @@ module avc_vcu
       .i_drain           (drain),
       .i_cleared         (cleared),
       .i_frontier        (frontier),
+      .i_finished        (finished),
+      .i_done_groups     (done_groups),
       .i_decided         (decided),
       .i_stop            (stop),
       .i_reserved_valid  (reserved_valid),
@@ -412,7 +416,8 @@ module avc_vcu
       .o_release_limit   (release_limit),
       .o_released        (released),
       .o_err_free        (grant_err_free),
-      .o_err_range       (grant_err_range)
+      .o_err_range       (grant_err_range),
+      .o_err_done        (grant_err_done)
   );
 
   avc_fault_horizon #(
@@ -438,7 +443,7 @@ module avc_vcu
       .i_fault_elem     (fault_elem),
       .i_fault_cause    (fault_cause),
       .i_fault_tval     (fault_tval),
-      .i_irq_hold       (irq_hold),
+      .i_irq_accept     (irq_accept_valid),
       .i_irq_stop_valid (irq_stop_valid),
       .i_irq_stop_tag   (irq_stop_tag),
       .i_irq_stop       (irq_stop),
@@ -524,9 +529,12 @@ module avc_vcu
       .o_accept_valid  (irq_accept_valid),
       .o_accept        (o_irq_accept),
       .i_valid         (valid),
+      .i_resolved      (resolved),
       .i_entry         (entry),
       .i_head          (head),
       .i_reserved_valid(reserved_valid),
+      .i_alloc         (alloc),
+      .i_retire        (retire),
       .i_decided       (decided),
       .i_stop          (stop),
       .i_decide_valid  (decide_valid),
@@ -575,6 +583,7 @@ module avc_vcu
     error_pulse[ERR_XLATE_FREE] = error_pulse[ERR_XLATE_FREE] || xlate_err_free;
     error_pulse[ERR_REPORT_FREE] = error_pulse[ERR_REPORT_FREE] || grant_err_free;
     error_pulse[ERR_GROUP_RANGE] = error_pulse[ERR_GROUP_RANGE] || grant_err_range;
+    error_pulse[ERR_WRITE_DONE] = error_pulse[ERR_WRITE_DONE] || grant_err_done;
     error_pulse[ERR_FLUSH_RESOLVED] = error_pulse[ERR_FLUSH_RESOLVED] || flush_err_resolved;
     error_pulse[ERR_CE_HANDSHAKE] = error_pulse[ERR_CE_HANDSHAKE] || ce_err_handshake;
   end
@@ -706,7 +715,10 @@ module avc_vcu
 
   a_irq_hold_stops_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_hold |-> !(|wr_grant) && !retire &&
-      !o_disp_ready && !decide_valid);
+      !o_disp_ready);
+
+  a_irq_accept_stops_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_accept_valid |-> !decide_valid);
 
   a_irq_hold_stops_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_hold |-> !rel_valid);
