@@ -71,9 +71,14 @@ Top-level tests
      - Every sticky error bit, with the other entries unaffected, and segment
        accesses past group 7
    * - Flags and retirement
-     - ``dir_settled_age``, ``dir_retire_corners``
-     - The settled query against older and younger flag producers, and retire
-       records for every outcome, vl = 0 and slot reuse on retirement
+     - ``dir_settled_age``, ``dir_retire_corners``, ``flags_at_stop``,
+       ``dir_write_retiring``
+     - The settled query against older and younger flag producers, retire
+       records for every outcome, vl = 0 and slot reuse on retirement, flags
+       raised in groups below, at and above a trap, trim and interrupt stop,
+       and write requests for an entry in its retire cycle, for a completed
+       group of the head of a full table whose slot a dispatch takes in the
+       same cycle and for a trapped load that retires in its event cycle
    * - Commit stalls
      - ``commit_stall``
      - Write-grant waits and retire backpressure on a mix whose translations
@@ -108,15 +113,29 @@ Top-level tests
        their release limit and segment accesses at an element group, with
        the owed groups, the reserved slot and the retire record
    * - Interrupts with traps and flushes
-     - ``irq_with_trap``, ``irq_with_flush``, ``irq_random_mix``
+     - ``irq_with_trap``, ``irq_with_flush``, ``irq_random_mix``,
+       ``irq_trap_latency``, ``irq_faults_random``, ``irq_flush_storm``
      - A fault that settles in the start cycle or in a hold cycle, a trap
        flushed while the request waits, flushes in the start, hold and accept
-       cycles, and random traffic with interrupts, traps, trims and flushes
+       cycles, random traffic with interrupts, traps, trims and flushes, the
+       trap and trim latency with the settling report and a flush each placed
+       in every cycle from two before the start to the accept cycle, the
+       worst trap latency of a random run with interrupts and faults, printed
+       by the test, and flushes every cycle, every second and every third
+       cycle around a request, with the accept checked against 3 cycles after
+       the start
+   * - Interrupt progress
+     - ``irq_back_to_back``
+     - The level raised again one cycle after every accept over a mix of
+       loads, stores and arithmetic, with every instruction retired or
+       squashed, the table drained and the watchdog quiet
    * - Interrupt latency
      - ``irq_latency``
      - Cycles from the rise of ``i_irq_pending`` to the accept behind
        arithmetic that is neither a reduction nor a memory access, printed by
-       the test, which fails above 12
+       the test, which fails above 12, and, as information, the cycles from
+       the rise to the last retire record that the scalar core waits for
+       before it takes the interrupt
 
 The translation tracker has a bench of its own, ``tb_xlate_track``, with its
 own model of the element bitmaps, the frontier and the fault record.
@@ -224,7 +243,8 @@ combination that the interface specification rules out has no bin.
    * - Settled query
      - ``o_flagq_settled`` high and low in the cycle after a query
 
-No trap or trim is decided in the hold and accept cycles of an interrupt, so
-an accept never shares a cycle with a decision. The pair is covered by a
-request pending in the decision cycle. Dispatch is held from the first hold
-cycle to the accept cycle, so an accept never meets a dispatch.
+No trap or trim is decided in the accept cycle of an interrupt, so an accept
+never shares a cycle with a decision. A decision in a hold cycle supersedes
+the request, and the pair is covered by a request pending in the decision
+cycle. Dispatch is held from the first hold cycle to the accept cycle, so an
+accept never meets a dispatch.

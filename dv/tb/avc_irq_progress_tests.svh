@@ -1,1 +1,362 @@
 // Interrupts with traps, flushes and back-to-back requests
+
+function automatic string offset_text(int offset);
+  if (offset == NEVER) return "none";
+  if (offset == 0) return "T";
+  return offset > 0 ? $sformatf("T+%0d", offset) : $sformatf("T-%0d", -offset);
+endfunction
+
+// Trap and trim latency with the request start, each hold cycle and the accept cycle around the settling report
+class avc_irq_trap_latency_test extends avc_irq_base;
+  `avc_register_test(avc_irq_trap_latency_test, "irq_trap_latency")
+
+  localparam int TARGET = 4;
+  int worst = -1;
+  int events;
+  int preempted;
+  int flushes_killing;
+  int worst_by[string];
+
+  function string kind_name(int kind);
+    case (kind)
+      0: return "trap on a load";
+      1: return "trim";
+      default: return "trap on a store";
+    endcase
+  endfunction
+
+  // The settling report and the flush are placed at cycles relative to the rise, NEVER for no flush
+  task latency_case(avc_env env, int kind, int settle, int flush, bit written);
+    avc_instr access;
+    avc_instr user = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_instr victim = avc_instr::arith(FU_MAC, EEW_16, 16);
+    logic [MAX_GROUPS-1:0] mask = '0;
+    logic [TVAL_W-1:0] tval = {$urandom(), $urandom()};
+    logic [CAUSE_W-1:0] cause;
+    int fault;
+    int low;
+    int start;
+    int report;
+    int latency;
+    string what;
+    env.wait_idle();
+    case (kind)
+      0: begin
+        access = manual_mem(FU_LOAD, MEM_UNIT, EEW_8, 256);
+        fault = urange(70, 250);
+      end
+      1: begin
+        access = manual_mem(FU_LOAD, MEM_FOF, EEW_16, 128);
+        fault = urange(70, 127);
+      end
+      default: begin
+        access = manual_mem(FU_STORE, MEM_STRIDED, EEW_8, 200);
+        fault = urange(70, 199);
+      end
+    endcase
+    cause = kind == 2 ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    low = written ? 64 : 0;
+    what = $sformatf("%s at %0d%s, settling report in %s, flush %s", kind_name(kind), fault,
+                     written ? " with 64 elements written" : "", offset_text(settle), offset_text(flush));
+    $display("cycle %0d: %s", env.cycle, what);
+
+    // The flush names the user, so it removes only the unresolved victim behind the branch point
+    user.hold_requests = 1'b1;
+    victim.hold_requests = 1'b1;
+    void'(send(env, access));
+    void'(send(env, user));
+    void'(send(env, victim));
+    env.scalar.branch(victim.stag);
+    wait_resolved(env, access);
+    env.wait_dispatched(victim);
+    env.wait_cycles(2);
+    if (written) begin
+      env.lsu.inject(access, avc_instr::xlate_range(0, low - 1));
+      if (kind == 2) begin
+        wait_release(env, access, low, what);
+      end else begin
+        for (int g = 0; g < MAX_GROUPS; g++)
+          if (access.group_mask[g] && min2((g + 1) * elems_per_group(access.eew), access.evl) <= low) mask[g] = 1'b1;
+        wait_grants(env, access, mask, what);
+      end
+    end
+    env.lsu.inject(access, avc_instr::xlate_fault(fault, cause, tval));
+    env.wait_cycles(3);
+
+    // Rise, settling report and flush by cycle
+    start = env.cycle + 2;
+    flush_tag = user.stag;
+    flush_at = flush == NEVER ? -1 : start + flush;
+    while (env.cycle <= start + max2(settle, 0)) begin
+      if (env.cycle == start) void'(raise(env));
+      if (env.cycle == start + settle) env.lsu.inject(access, avc_instr::xlate_range(low, fault - 1));
+      env.wait_cycles(1);
+    end
+    for (int i = 0; i < 200 && access.event_cycle < 0 && access.irq_cycle < 0 && !access.squashed; i++)
+      env.wait_cycles(1);
+    env.wait_cycles(6);
+    flush_at = -1;
+    env.scalar.branch_done();
+    env.wait_idle();
+    for (int i = 0; i < 200 && env.scalar.irq_level; i++) env.wait_cycles(1);
+    expect_true(env, !env.scalar.irq_level, {what, ": the level was never accepted"});
+    env.wait_idle();
+
+    // The event within the target, or an accept that took the entry before the event was due
+    report = report_cycle(access, 1'b0, low);
+    expect_true(env, report == start + settle,
+                $sformatf("%s: scenario missed, settling report in %0d, rise in %0d", what, report, start));
+    if (flush != NEVER && victim.squashed && victim.kill_cycle == start + flush) flushes_killing++;
+    if (access.event_cycle >= 0) begin
+      latency = access.event_cycle - report;
+      events++;
+      worst = max2(worst, latency);
+      worst_by[kind_name(kind)] = max2(worst_by.exists(kind_name(kind)) ? worst_by[kind_name(kind)] : -1, latency);
+      expect_true(env, latency >= 1 && latency <= TARGET,
+                  $sformatf("%s: event %0d cycles after the settling report of cycle %0d, target %0d", what,
+                            latency, report, TARGET));
+    end else begin
+      preempted++;
+      expect_true(env, access.irq_cycle >= 0 && access.irq_cycle <= report + TARGET - 1,
+                  $sformatf("%s: no event, and the accept of cycle %0d came after the decision was due in %0d",
+                            what, access.irq_cycle, report + TARGET - 1));
+    end
+  endtask
+
+  virtual task run(avc_env env);
+    int index;
+    for (int settle = -2; settle <= 3; settle++)
+      for (int flush = -2; flush <= 4; flush++) begin
+        latency_case(env, index % 3, settle, flush < -1 ? NEVER : flush, chance(50));
+        index++;
+      end
+    env.wait_idle();
+  endtask
+
+  virtual function void final_check(avc_env env);
+    foreach (worst_by[kind]) $display("trap latency with interrupts: %s: max %0d cycles", kind, worst_by[kind]);
+    $display("figure: trap and trim latency with interrupt requests and flushes around the settling report: max %0d cycles over %0d events, target %0d; %0d rounds taken by an accept first, %0d flushes that killed",
+             worst, events, TARGET, preempted, flushes_killing);
+    expect_true(env, events >= 12 && flushes_killing >= 10,
+                $sformatf("only %0d events and %0d killing flushes", events, flushes_killing));
+    expect_true(env, env.model.max_trap_latency <= TARGET,
+                $sformatf("reference model saw a trap latency of %0d cycles", env.model.max_trap_latency));
+    super.final_check(env);
+  endfunction
+endclass
+
+// Random traffic with interrupts, faults and flushes, with the worst trap latency
+class avc_irq_faults_random_test extends avc_test;
+  `avc_register_test(avc_irq_faults_random_test, "irq_faults_random")
+
+  localparam int TARGET = 4;
+
+  virtual function void configure(avc_env env);
+    env.knobs.num_instrs = 2500;
+    env.knobs.fault_pct = urange(20, 35);
+    env.knobs.fault_start_pct = 20;
+    env.knobs.fault_lower_late_pct = 20;
+    env.knobs.stop_above_pct = 50;
+    env.knobs.flush_pct = urange(3, 8);
+    env.knobs.flush_taken_pct = 60;
+    env.knobs.branch_delay_max = urange(5, 20);
+    env.knobs.junk_pct = 30;
+    env.knobs.resume_wait_pct = 30;
+    env.knobs.disp_gap_pct = min2(int'(env.knobs.disp_gap_pct), 20);
+    env.knobs.irq_pct = urange(20, 50);
+    env.knobs.irq_gap_min = 2;
+    env.knobs.irq_gap_max = urange(10, 40);
+    env.knobs.irq_busy_pct = 50;
+    env.knobs.irq_busy_min = urange(2, 6);
+    env.knobs.irq_linger_max = 2;
+    env.knobs.progress_every = 1000;
+    $display("interrupts: %0d%% a cycle after a gap of up to %0d; faults %0d%%, branch points %0d%%", env.knobs.irq_pct,
+             env.knobs.irq_gap_max, env.knobs.fault_pct, env.knobs.flush_pct);
+  endfunction
+
+  virtual function void final_check(avc_env env);
+    avc_trap_model m = env.model;
+    int accepts = m.irq_case_count[IRQ_STOP] + m.irq_case_count[IRQ_AFTER] + m.irq_case_count[IRQ_HEAD] +
+        m.irq_case_count[IRQ_IDLE];
+    int take;
+    $display("figure: worst trap and trim latency with interrupts %0d cycles over %0d events, target %0d",
+             m.max_trap_latency, m.trap_count + m.trim_count, TARGET);
+    $display("figure: %0d accepts (stop %0d, after %0d, head %0d, idle %0d), %0d cancelled, longest rise to accept %0d cycles",
+             accepts, m.irq_case_count[IRQ_STOP], m.irq_case_count[IRQ_AFTER], m.irq_case_count[IRQ_HEAD],
+             m.irq_case_count[IRQ_IDLE], m.irq_cancels, m.irq_max_latency);
+    $display("figure: %s", m.irq_take_text(take));
+    env.sb.check(m.max_trap_latency <= TARGET,
+                 $sformatf("trap latency %0d cycles, target %0d", m.max_trap_latency, TARGET));
+    env.sb.check(m.trap_count + m.trim_count >= 50 && accepts >= 50,
+                 $sformatf("only %0d traps and trims and %0d accepts", m.trap_count + m.trim_count, accepts));
+  endfunction
+endclass
+
+// The level raised in every cycle the rules allow, over loads, stores and arithmetic
+class avc_irq_back_to_back_test extends avc_test;
+  `avc_register_test(avc_irq_back_to_back_test, "irq_back_to_back")
+
+  int last_record;
+  int longest_gap;
+  int records;
+  int last_accept = -NEVER;
+  int lowered_at = -NEVER;
+  int low_in_accept;
+
+  virtual function void configure(avc_env env);
+    env.knobs.num_instrs = 1500;
+    env.knobs.irq_pct = 100;
+    env.knobs.irq_gap_min = 1;
+    env.knobs.irq_gap_max = 1;
+    env.knobs.irq_busy_pct = 0;
+    env.knobs.irq_drop_pct = 0;
+    env.knobs.irq_linger_max = 0;
+    env.knobs.weight_load = urange(3, 10);
+    env.knobs.weight_store = urange(3, 10);
+    env.knobs.stall_cycles = 2000;
+    env.knobs.progress_every = 2000;
+  endfunction
+
+  // The one low cycle falls in the accept cycle itself when the start is known, else in the cycle after
+  // it; the scalar model raises the level again in the next cycle
+  virtual function void drive(avc_env env, ref avc_in_t in);
+    avc_irq_rec live = env.model.irq_live;
+    if (live != null && live.start + 3 == env.cycle && chance(50)) begin
+      in.irq_pending = 1'b0;
+      lowered_at = env.cycle;
+    end else if (env.cycle == last_accept + 1 && lowered_at != last_accept) begin
+      in.irq_pending = 1'b0;
+    end
+  endfunction
+
+  virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    if (in.rst_n !== 1'b1) return;
+    if (out.irq_accept_valid === 1'b1) begin
+      last_accept = env.cycle;
+      if (lowered_at == env.cycle) low_in_accept++;
+    end
+    if (out.ret_valid === 1'b1) begin
+      records++;
+      longest_gap = max2(longest_gap, env.cycle - last_record);
+      last_record = env.cycle;
+    end
+  endfunction
+
+  virtual function void final_check(avc_env env);
+    avc_trap_model m = env.model;
+    int accepts = m.irq_case_count[IRQ_STOP] + m.irq_case_count[IRQ_AFTER] + m.irq_case_count[IRQ_HEAD] +
+        m.irq_case_count[IRQ_IDLE];
+    int take;
+    $display("figure: %0d accepts (stop %0d, after %0d, head %0d, idle %0d) for %0d retire records and %0d squashed entries, longest stretch without a record %0d cycles",
+             accepts, m.irq_case_count[IRQ_STOP], m.irq_case_count[IRQ_AFTER], m.irq_case_count[IRQ_HEAD],
+             m.irq_case_count[IRQ_IDLE], records, env.sb.squashed, longest_gap);
+    $display("figure: longest rise to accept %0d cycles, %0d accepts with the level low in the accept cycle; %s",
+             m.irq_max_latency, low_in_accept, m.irq_take_text(take));
+    env.sb.check(env.scalar.generated == env.knobs.num_instrs,
+                 $sformatf("%0d of %0d instructions generated", env.scalar.generated, env.knobs.num_instrs));
+    env.sb.check(accepts >= 200, $sformatf("only %0d accepts", accepts));
+  endfunction
+endclass
+
+// Flushes every cycle, every second and every third cycle while a request is under way
+class avc_irq_flush_storm_test extends avc_irq_base;
+  `avc_register_test(avc_irq_flush_storm_test, "irq_flush_storm")
+
+  // Every case meets the progress condition at the rise, so the accept comes exactly 3 cycles after it
+  localparam int BOUND = 3;
+  int period;
+  int next_flush = NEVER;
+  avc_instr pool[$];
+  avc_instr anchor;
+  int worst = -1;
+  int storm_kills;
+  int storm_flushes;
+
+  // Flush off the youngest pool entry still in flight, or name the anchor once none is left
+  virtual function void drive(avc_env env, ref avc_in_t in);
+    scalar_tag_t tag;
+    if (next_flush == NEVER || env.cycle < next_flush || in.flush_valid === 1'b1) return;
+    next_flush = env.cycle + period;
+    tag = anchor.stag;
+    for (int i = pool.size() - 1; i >= 0; i--)
+      if (pool[i].dispatched && !pool[i].squashed && !pool[i].retired) begin
+        tag = stag_add(pool[i].stag, -1);
+        break;
+      end
+    in.flush_valid = 1'b1;
+    in.flush_stag = tag;
+    env.scalar.flush_sent_cycle = env.cycle;
+    env.scalar.flush_sent_tag = tag;
+    env.scalar.flushes++;
+    storm_flushes++;
+  endfunction
+
+  // The storm ends with the accept, so no flush reaches the next case
+  virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    super.observe(env, in, out);
+    if (out.irq_accept_valid === 1'b1) next_flush = NEVER;
+  endfunction
+
+  task storm_case(avc_env env, int every, int first, bit written);
+    avc_instr writer = avc_instr::arith(FU_MAC, EEW_32, 8);
+    avc_irq_rec r;
+    int rise;
+    int killed;
+    string what = $sformatf("flush every %0d cycles from %s, %s", every, offset_text(first),
+                            written ? "a written entry at the head" : "nothing written");
+    $display("cycle %0d: %s", env.cycle, what);
+    env.wait_idle();
+    pool.delete();
+    for (int i = 0; i < NUM_ENTRIES - 2; i++) begin
+      avc_instr instr = avc_instr::arith(i % 2 ? FU_ALU : FU_PERM, EEW_32, 8 * urange(1, 4));
+      instr.hold_requests = 1'b1;
+      pool.push_back(instr);
+    end
+    writer.cpl_wait = 80;
+    if (written) void'(send(env, writer));
+    foreach (pool[i]) void'(send(env, pool[i]));
+    env.scalar.branch(pool[0].stag);
+    if (written) wait_grants(env, writer, 8'b1, what);
+    env.wait_dispatched(pool[pool.size() - 1]);
+    env.wait_cycles(2);
+
+    // The storm starts around the rise and ends at the accept
+    anchor = written ? writer : pool[0];
+    period = every;
+    rise = env.cycle + 2;
+    next_flush = rise + first;
+    while (env.cycle < rise) env.wait_cycles(1);
+    void'(raise(env));
+    wait_accept(env, what, 200, r);
+    next_flush = NEVER;
+    env.wait_cycles(2);
+    env.scalar.branch_done();
+    env.wait_idle();
+    if (r == null) return;
+    foreach (pool[i]) if (pool[i].squashed && pool[i].kill_cycle < r.accept) killed++;
+    storm_kills += killed;
+    worst = max2(worst, r.accept - rise);
+    figures.push_back($sformatf("%s: %s accept %0d cycles after the rise, %0d entries flushed before it", what,
+                                r.point_case.name(), r.accept - rise, killed));
+    expect_true(env, r.accept - rise == BOUND && r.start == rise,
+                $sformatf("%s: request started %0d and accepted %0d cycles after the rise, expected %0d (%s)", what,
+                          r.start - rise, r.accept - rise, BOUND, r.describe()));
+    if (written) expect_survived(env, writer, what);
+  endtask
+
+  virtual task run(avc_env env);
+    for (int every = 1; every <= 3; every++)
+      for (int first = -2; first <= 2; first++) begin
+        storm_case(env, every, first, 1'b1);
+        storm_case(env, every, first, 1'b0);
+      end
+    env.wait_idle();
+  endtask
+
+  virtual function void final_check(avc_env env);
+    figures.push_back($sformatf("flush storms: longest rise to accept %0d cycles, bound %0d, %0d flushes, %0d entries flushed ahead of an accept",
+                                worst, BOUND, storm_flushes, storm_kills));
+    expect_true(env, storm_kills >= 30, $sformatf("scenario missed, only %0d entries flushed during requests", storm_kills));
+    super.final_check(env);
+  endfunction
+endclass

@@ -701,15 +701,15 @@ class avc_irq_with_flush_test extends avc_irq_base;
   `avc_register_test(avc_irq_with_flush_test, "irq_with_flush")
 
   // A written single-group entry, a branch point, then two unresolved entries; offset is the flush
-  // cycle minus the start
-  task flush_case(avc_env env, int offset, bit kills, bit written);
+  // cycle minus the rise. A flush never cancels the request. Without a written entry the point is the
+  // head, which becomes idle when the flush has emptied the table by the accept, and a request that
+  // finds no retirement since the last accept that was not idle waits until the flush empties the table.
+  task flush_case(avc_env env, int offset, bit kills, bit written, avc_irq_case_e kind, int latency);
     avc_instr writer = avc_instr::arith(FU_MAC, EEW_32, 8);
     avc_instr first = avc_instr::arith(FU_ALU, EEW_32, 16);
     avc_instr second = avc_instr::arith(FU_PERM, EEW_16, 16);
     avc_irq_rec r;
     int rise;
-    int latency;
-    bit cancels;
     logic [NUM_ENTRIES-1:0] mask;
     string what = $sformatf("flush in T+%0d that %s%s", offset, kills ? "kills" : "kills nothing",
                             written ? "" : ", nothing written");
@@ -735,14 +735,16 @@ class avc_irq_with_flush_test extends avc_irq_base;
     env.wait_idle();
     if (r == null) return;
 
-    cancels = kills && offset >= 1 && offset <= 2;
-    latency = cancels ? offset + 4 : 3;
-    if (cancels || (kills && offset == 0)) begin
-      expect_accept(env, r, written ? IRQ_AFTER : IRQ_IDLE, written ? writer : null, 0, rise, latency, what);
+    expect_accept(env, r, kind, kind == IRQ_AFTER ? writer : (kind == IRQ_HEAD ? first : null), 0, rise, latency,
+                  what);
+    expect_true(env, r.cancel < 0 && cancelled.size() == 0, $sformatf("%s: a flush cancelled a request", what));
+    if (kills && offset < 3) begin
       expect_squashed(env, first, rise + offset, what);
       expect_squashed(env, second, rise + offset, what);
+      expect_true(env, kill_index(r.accept + 1) < 0,
+                  $sformatf("%s: kill broadcast after the accept of %0d, which found the table flushed", what,
+                            r.accept));
     end else begin
-      expect_accept(env, r, written ? IRQ_AFTER : IRQ_HEAD, written ? writer : first, 0, rise, latency, what);
       expect_squashed(env, first, r.accept, what);
       expect_squashed(env, second, r.accept, what);
       mask = NUM_ENTRIES'(1) << first.tag | NUM_ENTRIES'(1) << second.tag;
@@ -752,22 +754,24 @@ class avc_irq_with_flush_test extends avc_irq_base;
       if (offset == 3 && kills)
         expect_true(env, r.merged_flush, $sformatf("%s: scenario missed, the flush did not meet the accept", what));
     end
-    if (cancels) begin
-      expect_true(env, cancelled.size() > 0 && cancelled[cancelled.size() - 1].cancel == rise + offset,
-                  $sformatf("%s: no request cancelled in %0d", what, rise + offset));
-    end
     if (written) expect_survived(env, writer, what);
   endtask
 
   virtual task run(avc_env env);
-    flush_case(env, 1, 1'b1, 1'b1);
-    flush_case(env, 2, 1'b1, 1'b1);
-    flush_case(env, 1, 1'b0, 1'b1);
-    flush_case(env, 2, 1'b0, 1'b1);
-    flush_case(env, 0, 1'b1, 1'b1);
-    flush_case(env, 3, 1'b1, 1'b1);
-    flush_case(env, 3, 1'b1, 1'b0);
-    flush_case(env, 1, 1'b1, 1'b0);
+    flush_case(env, 1, 1'b1, 1'b1, IRQ_AFTER, 3);
+    flush_case(env, 2, 1'b1, 1'b1, IRQ_AFTER, 3);
+    flush_case(env, 1, 1'b0, 1'b1, IRQ_AFTER, 3);
+    flush_case(env, 2, 1'b0, 1'b1, IRQ_AFTER, 3);
+    flush_case(env, 0, 1'b1, 1'b1, IRQ_AFTER, 3);
+    flush_case(env, 3, 1'b1, 1'b1, IRQ_AFTER, 3);
+
+    // The writer retired after the last accept, so the next three start at the rise
+    flush_case(env, 2, 1'b1, 1'b0, IRQ_IDLE, 3);
+    flush_case(env, 1, 1'b1, 1'b0, IRQ_IDLE, 3);
+    flush_case(env, 3, 1'b1, 1'b0, IRQ_HEAD, 3);
+
+    // Nothing retired since that head accept: the start waits for the flush of T+1 to empty the table
+    flush_case(env, 1, 1'b1, 1'b0, IRQ_IDLE, 5);
     env.wait_idle();
   endtask
 endclass
@@ -1337,6 +1341,7 @@ class avc_irq_latency_test extends avc_test;
     int worst = -1;
     int unblocked = -1;
     int blocked = 0;
+    int take;
     avc_irq_rec slowest;
     foreach (m.irqs[i]) begin
       avc_irq_rec r = m.irqs[i];
@@ -1353,6 +1358,7 @@ class avc_irq_latency_test extends avc_test;
     $display("figure: %0d of those accepts waited for an entry stopped by the accept before; the others took at most %0d cycles",
              blocked, unblocked);
     if (slowest != null) $display("interrupts: slowest request %s, %s", slowest.describe(), slowest.wait_text());
+    $display("figure: %s", m.irq_take_text(take));
     worst = worst_of(slowest);
     env.sb.check(plain >= 100 && plain == accepts,
                  $sformatf("%0d accepts, %0d of them behind plain arithmetic only", accepts, plain));
@@ -1364,11 +1370,6 @@ endclass
 // Requests raised while a stopped point waits to retire, which wait for it
 class avc_irq_early_test extends avc_irq_latency_test;
   `avc_register_test(avc_irq_early_test, "irq_early")
-
-  virtual function void configure(avc_env env);
-    super.configure(env);
-    env.knobs.irq_early = 1'b1;
-  endfunction
 
   virtual function void final_check(avc_env env);
     avc_trap_model m = env.model;

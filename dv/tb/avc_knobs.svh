@@ -64,8 +64,6 @@ class avc_knobs;
   int irq_busy_min = 4;
   int irq_drop_pct;
   int irq_linger_max;
-  // Raise before a stopped point has retired, which the scalar core does not do, to test the wait
-  bit irq_early;
   bit no_stop_off;
 
   // Run control, set by the test

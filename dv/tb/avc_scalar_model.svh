@@ -56,12 +56,11 @@ class avc_scalar_model;
   int resumed;
   int resumed_past_vl;
 
-  // Interrupt level, held until the accept and perhaps a little after it, or kept by a test
+  // Interrupt level, held until the accept and perhaps a little after it, or kept by a test; a new
+  // request may be raised after one low cycle, because the block itself holds it back until progress
   bit irq_level;
   bit irq_keep;
   bit irq_busy_wait;
-  avc_instr irq_stopped;
-  bit irq_progress_wait;
   int irq_next;
   int irq_linger;
   int irq_raises;
@@ -432,7 +431,7 @@ class avc_scalar_model;
         irq_level = 1'b0;
         irq_drops++;
         irq_next = cycle + urange(knobs.irq_gap_min, knobs.irq_gap_max);
-      end else if (!irq_level && (irq_stopped == null || knobs.irq_early) && (!irq_progress_wait || knobs.irq_early) && cycle >= irq_next && chance(knobs.irq_pct)) begin
+      end else if (!irq_level && cycle >= irq_next && chance(knobs.irq_pct)) begin
         if (!irq_busy_wait) irq_busy_wait = chance(knobs.irq_busy_pct);
         if (!irq_busy_wait || inflight.size() >= knobs.irq_busy_min) begin
           irq_busy_wait = 1'b0;
@@ -504,14 +503,6 @@ class avc_scalar_model;
       end
     end
     next_stag = base;
-
-    // Raise no new request until the stopped point retires, because its interrupt is taken then
-    if (!accept.after && !inclusive) irq_stopped = point;
-
-    // Take the next interrupt only once an instruction has retired after this accept, as a core
-    // that lets the interrupted program make progress does; interrupts that keep killing the
-    // head otherwise starve the program
-    irq_progress_wait = 1'b1;
 
     // Resume the stopped point after the handler
     if (!accept.after && !inclusive && resume) begin
@@ -738,8 +729,6 @@ class avc_scalar_model;
     if (out.ret_valid === 1'b1)
       foreach (inflight[i])
         if (inflight[i].tag == out.ret.tag) begin
-          if (inflight[i] == irq_stopped) irq_stopped = null;
-          irq_progress_wait = 1'b0;
           inflight.delete(i);
           break;
         end
@@ -760,8 +749,6 @@ class avc_scalar_model;
   // Reset: dispatched instructions are gone, the horizon is forgotten
   function void reset();
     inflight.delete();
-    irq_stopped = null;
-    irq_progress_wait = 1'b0;
     horizon_valid = 1'b0;
     manual_pending = 1'b0;
     branch_valid = 1'b0;

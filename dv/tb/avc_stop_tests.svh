@@ -199,3 +199,171 @@ class avc_flags_at_stop_test extends avc_irq_base;
     super.final_check(env);
   endfunction
 endclass
+
+// Write requests for an entry in the cycle it retires
+class avc_dir_write_retiring_test extends avc_irq_base;
+  `avc_register_test(avc_dir_write_retiring_test, "dir_write_retiring")
+
+  // Request injected on one FU port, in one cycle or in every cycle until stopped
+  int inject_fu = -1;
+  int inject_at = NEVER;
+  bit inject_until_stopped;
+  write_req_t inject_req;
+  int injected_cycles[$];
+
+  virtual function void configure(avc_env env);
+    super.configure(env);
+    env.knobs.max_cycles = 50000;
+    env.model.expect_err_bits[ERR_WRITE_DONE] = 1'b1;
+  endfunction
+
+  virtual function void drive(avc_env env, ref avc_in_t in);
+    if (inject_fu < 0 || env.cycle < inject_at) return;
+    if (!inject_until_stopped && env.cycle != inject_at) return;
+    if (in.wr_req_valid[inject_fu] === 1'b1) $fatal(1, "TEST FAILED: FU %0d busy in the injection cycle %0d", inject_fu, env.cycle);
+    in.wr_req_valid[inject_fu] = 1'b1;
+    in.wr_req[inject_fu] = inject_req;
+    injected_cycles.push_back(env.cycle);
+  endfunction
+
+  function bit granted_at(int fu, int cycle);
+    foreach (grant_cycles[i])
+      if (grant_cycles[i] == cycle && grant_tags[i] == inject_req.tag && grant_groups[i] == int'(inject_req.group))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task wait_completed(avc_env env, avc_instr instr, string what, output int last);
+    avc_dir_record record = probe.find(instr);
+    last = NEVER;
+    for (int i = 0; i < 500; i++) begin
+      bit all = 1'b1;
+      for (int k = 0; k < MAX_GROUPS; k++) if (instr.group_mask[k] && record.cpl[k] == NEVER) all = 1'b0;
+      if (all) begin
+        last = -1;
+        for (int k = 0; k < MAX_GROUPS; k++) if (instr.group_mask[k]) last = max2(last, record.cpl[k]);
+        return;
+      end
+      env.wait_cycles(1);
+    end
+    expect_true(env, 1'b0, $sformatf("%s: %s never completed", what, instr.describe()));
+  endtask
+
+  // The head of a full table completes; in its retire cycle its FU asks again for a completed group while
+  // the next instruction takes its slot
+  task full_table_case(avc_env env, int group);
+    avc_instr head = ordered(FU_ALU, EEW_32, 32);
+    avc_instr fillers[$];
+    avc_instr next = avc_instr::arith(FU_MAC, EEW_32, 16);
+    int last;
+    string what = $sformatf("request for completed group %0d of a full table's head in its retire cycle", group);
+    $display("cycle %0d: %s", env.cycle, what);
+    env.wait_idle();
+    head.cpl_wait = 40;
+    void'(send(env, head));
+    for (int i = 0; i < NUM_ENTRIES - 1; i++) begin
+      avc_instr filler = avc_instr::arith(i % 2 ? FU_MAC : FU_PERM, EEW_16, 16);
+      filler.hold_requests = 1'b1;
+      fillers.push_back(filler);
+      void'(send(env, filler));
+    end
+    void'(send(env, next));
+    wait_completed(env, head, what, last);
+    if (last == NEVER) return;
+
+    // The head retires in the cycle after its last report is registered
+    inject_fu = int'(FU_ALU);
+    inject_req = '0;
+    inject_req.tag = head.tag;
+    inject_req.group = GROUP_W'(group);
+    inject_at = last + 1;
+    inject_until_stopped = 1'b0;
+    $assertoff(0, tb.dut.u_write_grant);
+    env.wait_cycles(4);
+    inject_fu = -1;
+    env.wait_cycles(4);
+    $asserton(0, tb.dut.u_write_grant);
+    foreach (fillers[i]) fillers[i].hold_requests = 1'b0;
+    env.wait_idle();
+
+    expect_true(env, head.retired && head.ret_cycle == last + 2 && next.disp_cycle == last + 1 && next.tag == head.tag,
+                $sformatf("%s: scenario missed, last report %0d, record %0d, next dispatched %0d with tag %0d, head tag %0d",
+                          what, last, head.ret_cycle, next.disp_cycle, next.tag, head.tag));
+    expect_true(env, injected_cycles.size() > 0 && injected_cycles[$] == last + 1 && !granted_at(inject_fu, last + 1),
+                $sformatf("%s: request in %0d granted", what, last + 1));
+    expect_record(env, head, RET_COMPLETE, 0, head.vl, what);
+    expect_survived(env, next, what);
+    foreach (fillers[i]) expect_survived(env, fillers[i], what);
+  endtask
+
+  // A decided load retires in its event cycle, while its FU still asks for the group at the stop or, on
+  // another round, for a completed group below it
+  task stop_case(avc_env env, bit completed_group);
+    avc_instr load = manual_mem(FU_LOAD, MEM_UNIT, EEW_8, 256);
+    logic [TVAL_W-1:0] tval = 64'h9600;
+    int settle;
+    int event_cycle;
+    string what = completed_group ? "request for completed group 1 of a trapped load in its retire cycle" :
+        "request for the group at the stop of a trapped load in its retire cycle";
+    $display("cycle %0d: %s", env.cycle, what);
+    env.wait_idle();
+    load.req_order = '{0, 1, 2, 3, 4, 5, 6, 7};
+    if (completed_group) load.hold_from = 3;
+    void'(send(env, load));
+    wait_resolved(env, load);
+    env.lsu.inject(load, avc_instr::xlate_range(0, 95));
+    wait_grants(env, load, 8'b111, what);
+    for (int i = 0; i < 40 && probe.find(load).cpl[2] == NEVER; i++) env.wait_cycles(1);
+    env.wait_cycles(2);
+
+    // Fault at the group boundary: every owed group has completed before the decision
+    env.lsu.inject(load, avc_instr::xlate_fault(96, CAUSE_LOAD_PAGE, tval));
+    settle = env.cycle;
+    if (completed_group) begin
+      inject_fu = int'(FU_LOAD);
+      inject_req = '0;
+      inject_req.tag = load.tag;
+      inject_req.group = GROUP_W'(1);
+      inject_at = settle + 1;
+      inject_until_stopped = 1'b1;
+      $assertoff(0, tb.dut.u_write_grant);
+    end
+    for (int i = 0; i < 10 && load.event_cycle < 0; i++) env.wait_cycles(1);
+    inject_fu = -1;
+    event_cycle = load.event_cycle;
+    env.wait_cycles(4);
+    if (completed_group) $asserton(0, tb.dut.u_write_grant);
+    env.wait_idle();
+
+    expect_event(env, load, ANS_TRAP, 96, 256, CAUSE_LOAD_PAGE, tval, what);
+    expect_record(env, load, RET_TRAPPED, 96, 256, what);
+    expect_true(env, event_cycle >= 0 && load.ret_cycle == event_cycle + 1,
+                $sformatf("%s: scenario missed, event in %0d, record in %0d", what, event_cycle, load.ret_cycle));
+    if (completed_group) begin
+      expect_true(env, injected_cycles.size() > 0 && injected_cycles[$] == event_cycle,
+                  $sformatf("%s: scenario missed, last request in %0d, event in %0d", what,
+                            injected_cycles.size() > 0 ? injected_cycles[$] : -1, event_cycle));
+      expect_true(env, !granted_at(inject_fu, event_cycle),
+                  $sformatf("%s: request in the retire cycle %0d granted", what, event_cycle));
+    end else begin
+      expect_true(env, requested(load, event_cycle, 3) && !requested(load, event_cycle + 1, 3),
+                  $sformatf("%s: scenario missed, group 3 requested in the event cycle %0b and after it %0b", what,
+                            requested(load, event_cycle, 3), requested(load, event_cycle + 1, 3)));
+      expect_true(env, err_seen == '0, $sformatf("%s: o_err_status %b", what, err_seen));
+    end
+  endtask
+
+  virtual task run(avc_env env);
+    stop_case(env, 1'b0);
+    full_table_case(env, 0);
+    full_table_case(env, 1);
+    stop_case(env, 1'b1);
+    env.wait_idle();
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, err_seen[ERR_WRITE_DONE] && (err_seen & ~(ERR_W'(1) << ERR_WRITE_DONE)) == '0,
+                $sformatf("o_err_status reached %b, expected only ERR_WRITE_DONE", err_seen));
+    print_figures(env);
+  endfunction
+endclass

@@ -46,7 +46,11 @@ class avc_irq_rec;
   int latency = -1;
   int waited_stopped;
   int waited_event;
+  int waited_progress;
+  bit retired_before;
+  bit superseded;
   int after_accept = NEVER;
+  avc_instr survivors[$];
 
   function string describe();
     return $sformatf("request started %0d, %s%s", start, point_case.name(),
@@ -54,8 +58,8 @@ class avc_irq_rec;
   endfunction
 
   function string wait_text();
-    return $sformatf("raised in %0d, %0d cycles after the last accept, waited %0d cycles on a stopped entry and %0d on an event, accepted in %0d",
-                     rise, after_accept, waited_stopped, waited_event, accept);
+    return $sformatf("raised in %0d, %0d cycles after the last accept, waited %0d cycles on a stopped entry, %0d on an event and %0d for progress, accepted in %0d",
+                     rise, after_accept, waited_stopped, waited_event, waited_progress, accept);
   endfunction
 endclass
 
@@ -422,11 +426,17 @@ class avc_trap_model extends avc_ref_model;
   bit irq_wait_plain;
   int irq_wait_stopped;
   int irq_wait_event;
+  int irq_wait_progress;
   int irq_last_accept;
+  bit irq_retired_since;
+  bit irq_no_release[int];
 
   // Interrupt counts for the tests
   int irq_case_count[4];
   int irq_cancels;
+  int irq_progress_waits;
+  int irq_after_head;
+  int irq_flushed_heads;
   int irq_kill_count;
   int irq_merged_flushes;
   int irq_horizon_drops;
@@ -480,8 +490,10 @@ class avc_trap_model extends avc_ref_model;
     irq_live = null;
     irq_accepting = null;
     irq_hold.delete();
+    irq_no_release.delete();
     irq_wait_since = NEVER;
     irq_last_accept = -NEVER;
+    irq_retired_since = 1'b0;
   endfunction
 
   function bit in_window(int cycle);
@@ -538,7 +550,7 @@ class avc_trap_model extends avc_ref_model;
     apply_xlate(cycle, in);
     if (!cut) begin
       decide(cycle, in, out, next);
-      irq_request(cycle, in);
+      irq_request(cycle, in, out, next);
       check_retire(cycle, next);
     end
     apply_completions(cycle, in);
@@ -637,6 +649,15 @@ class avc_trap_model extends avc_ref_model;
       end
       if (int'(e.disp.op_class) != fu) sb.fail({what, ": testbench used the wrong FU for ", e.name()});
       k = group * e.nf + field;
+
+      // A request for a completed group is a protocol error, and it is refused once the entry owes nothing
+      if (e.done[k]) begin
+        illegal(ERR_WRITE_DONE, cycle, $sformatf("%s for a completed group of %s", what, e.name()));
+        sb.check(out.wr_grant[fu] === 1'b0 || !e.owed_done(),
+                 $sformatf("%s: granted for a completed group of %s, which has completed every group it owes",
+                           what, e.name()));
+        continue;
+      end
       if (e.granted[k]) sb.fail({what, ": testbench requested a granted group again"});
 
       // Stop point from the event cycle on
@@ -650,7 +671,7 @@ class avc_trap_model extends avc_ref_model;
       end
 
       if (e.is_store) begin
-        legal = !stopped;
+        legal = !stopped && !e.owed_done();
         must = stopped ? NEVER : irq_due(e.disp_cycle, 1);
 
         // Younger stores wait while a decided entry holds the reserved slot
@@ -663,7 +684,7 @@ class avc_trap_model extends avc_ref_model;
         end
       end else begin
         older = older_mem_clear_cycle(index_of(e));
-        legal = e.resolved_cycle <= cycle && older < cycle && !stopped;
+        legal = e.resolved_cycle <= cycle && older < cycle && !stopped && !e.owed_done();
         must = max2(irq_due(e.resolved_cycle - 1, 1), older == -NEVER ? -NEVER : irq_due(older, 2));
         if (older == NEVER) must = NEVER;
         must = max2(must, irq_due(last_decided_retire, 2));
@@ -797,7 +818,9 @@ class avc_trap_model extends avc_ref_model;
       return;
     end
     index = index_of(e);
-    if (irq_held(cycle)) sb.fail($sformatf("release of %s in an interrupt hold or accept cycle", e.name()));
+    if (irq_no_release.exists(cycle))
+      sb.fail($sformatf("release of %s in the cycle after an interrupt start, hold or accept cycle, or a cycle in which a request could start",
+                        e.name()));
     if (e.decided && e.kind == ANS_INTR && limit > e.stop)
       sb.fail($sformatf("release limit %0d past the interrupt stop %0d of %s", limit, e.stop, e.name()));
     begin
@@ -877,9 +900,8 @@ class avc_trap_model extends avc_ref_model;
       answer_kind_e kind;
       string what = $sformatf("event %s tag %0d stag %0d cause %0d tval %h vstart %0d vl %0d",
                               ev.kind.name(), ev.tag, ev.stag, ev.cause, ev.tval, ev.vstart, ev.vl);
-      if (irq_held(cycle))
-        sb.fail($sformatf("%s decided in an interrupt hold or accept cycle (%s)", what,
-                          irq_live != null ? irq_live.describe() : "no request"));
+      if (irq_live != null && cycle == irq_live.start + 3)
+        sb.fail($sformatf("%s decided in an interrupt accept cycle (%s)", what, irq_live.describe()));
       if (e == null) begin
         sb.fail({what, " for a free tag"});
         return;
@@ -914,11 +936,11 @@ class avc_trap_model extends avc_ref_model;
       sb.fail($sformatf("o_ans_event_valid is %b", next.ans_event_valid));
     end else if (candidate != null && flush_kills(candidate)) begin
       suppressed_events++;
-    end else if (candidate != null && cycle + 1 >= irq_due(candidate.trigger, 3) + 1 && !candidate.late_event) begin
+    end else if (candidate != null && cycle + 1 >= candidate.trigger + 4 && !candidate.late_event &&
+                 !(irq_live != null && irq_live.start + 3 == cycle && candidate.seq >= irq_live.kill_seq - 1)) begin
       candidate.late_event = 1'b1;
       sb.fail($sformatf("no event by cycle %0d for %s, %s, trigger report in cycle %0d",
-                        irq_due(candidate.trigger, 3) + 1, candidate.name(), candidate.fault_text(),
-                        candidate.trigger));
+                        candidate.trigger + 4, candidate.name(), candidate.fault_text(), candidate.trigger));
     end
   endfunction
 
@@ -1023,6 +1045,7 @@ class avc_trap_model extends avc_ref_model;
     by_tag[head.tag] = null;
     last_ret_cycle = cycle + ret_lag;
     if (head.decided) last_decided_retire = cycle;
+    irq_retired_since = 1'b1;
     if (reserved_valid && reserved_tag == head.tag) reserved_valid = 1'b0;
     if (table_q.size() > 0) begin
       avc_trap_entry next_head = at(0);
@@ -1355,6 +1378,15 @@ class avc_trap_model extends avc_ref_model;
     irq_accepting = r;
     r.accept = cycle;
     r.seen = out.irq_accept;
+    if (r.point_case == IRQ_HEAD && table_q.size() == 0) begin
+      r.point_case = IRQ_IDLE;
+      r.point = null;
+      r.instr = null;
+      r.kill_seq = NEVER;
+      r.expected = '0;
+      r.expected.idle = 1'b1;
+      irq_flushed_heads++;
+    end
     if (out.irq_accept_valid !== 1'b1) begin
       sb.fail($sformatf("no interrupt accept for the %s, expected stag %0d after %b idle %b vstart %0d",
                         r.describe(), r.expected.stag, r.expected.after, r.expected.idle, r.expected.vstart));
@@ -1366,41 +1398,67 @@ class avc_trap_model extends avc_ref_model;
                         r.expected.stag, r.expected.after, r.expected.idle, r.expected.vstart, r.describe()));
   endfunction
 
-  // Start and cancellation, once the decision of this cycle is known and before retirement
-  function void irq_request(int cycle, avc_in_t in);
-    bit outstanding = event_entry != null;
+  // Written in an earlier cycle: a grant before this one, or a store release up to this one
+  function bit written_before(avc_trap_entry e, int cycle);
+    if (e.is_store) return e.rel_any && e.rel_limit > e.vstart;
+    for (int k = 0; k < MAX_GROUPS; k++) if (e.granted[k] && e.grant_cycle[k] < cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Progress condition of the start rule; empty_only drops the dispatch clause of the empty table
+  function bit irq_progress(int cycle, avc_in_t in, avc_out_t out, avc_out_t next, bit empty_only);
+    bit dispatched = in.disp_valid === 1'b1 && out.disp_ready === 1'b1;
+    if (irq_retired_since || next.ret_valid === 1'b1) return 1'b1;
+    foreach (table_q[i]) if (written_before(at(i), cycle)) return 1'b1;
+    if (table_q.size() > 0) return table_q[0].resolved_cycle <= cycle && !table_q[0].is_mem;
+    return empty_only || !dispatched;
+  endfunction
+
+  // Start and supersession, once the decision of this cycle is known and before retirement
+  function void irq_request(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
+    bit outstanding = 1'b0;
     bit stopped = 1'b0;
-    bit kills = 1'b0;
+    bit progress;
     foreach (table_q[i]) begin
       avc_trap_entry e = at(i);
       if (e.decided && e.kind == ANS_INTR) stopped = 1'b1;
       else if (e.decided) outstanding = 1'b1;
     end
 
-    // A flush in a hold cycle that kills anything ends the request with this cycle
+    // A decision in a hold cycle supersedes the request, whose hold ends with this cycle; flushes never cancel
     if (irq_live != null) begin
-      if (cycle == irq_live.start + 3 || !flush_ok) return;
-      foreach (table_q[i]) if (flush_kills(table_q[i])) kills = 1'b1;
-      if (!kills) return;
+      if (event_entry == null || cycle == irq_live.start + 3) return;
       irq_live.cancel = cycle;
+      irq_live.superseded = 1'b1;
       for (int c = cycle + 1; c <= irq_live.start + 3; c++) irq_hold.delete(c);
+      for (int c = cycle + 2; c <= irq_live.start + 4; c++) irq_no_release.delete(c);
       irqs.push_back(irq_live);
       irq_cancels++;
       irq_live = null;
       return;
     end
 
+    // No release is picked in a cycle that meets every start condition but the decision and the dispatch
     if (in.irq_pending !== 1'b1 || !irq_armed) return;
+    progress = irq_progress(cycle, in, out, next, 1'b0);
+    if (!outstanding && !stopped && irq_progress(cycle, in, out, next, 1'b1)) irq_no_release[cycle + 1] = 1'b1;
+
     if (irq_wait_since == NEVER) begin
       irq_wait_since = cycle;
       irq_wait_plain = 1'b1;
       irq_wait_stopped = 0;
       irq_wait_event = 0;
+      irq_wait_progress = 0;
     end
-    if (outstanding || stopped) begin
+    if (outstanding || stopped || event_entry != null) begin
       irq_wait_cycles++;
-      if (outstanding) irq_wait_event++;
+      if (outstanding || event_entry != null) irq_wait_event++;
       else irq_wait_stopped++;
+      return;
+    end
+    if (!progress) begin
+      irq_wait_progress++;
+      irq_progress_waits++;
       return;
     end
     irq_live = new();
@@ -1408,8 +1466,11 @@ class avc_trap_model extends avc_ref_model;
     irq_live.rise = irq_wait_since;
     irq_live.waited_stopped = irq_wait_stopped;
     irq_live.waited_event = irq_wait_event;
+    irq_live.waited_progress = irq_wait_progress;
     irq_live.after_accept = irq_wait_since - irq_last_accept;
+    irq_live.retired_before = irq_retired_since || next.ret_valid === 1'b1;
     for (int c = cycle + 1; c <= cycle + 3; c++) irq_hold[c] = 1'b1;
+    for (int c = cycle + 1; c <= cycle + 4; c++) irq_no_release[c] = 1'b1;
   endfunction
 
   // Point from the entries valid in T + 1, with the grants up to T and the release limits of T + 1
@@ -1431,6 +1492,17 @@ class avc_trap_model extends avc_ref_model;
         r.point_case = IRQ_AFTER;
         r.expected.after = 1'b1;
       end
+    end else if (table_q.size() > 0 && !r.retired_before && table_q[0].resolved_cycle <= r.start &&
+                 !table_q[0].is_mem) begin
+      r.point_case = IRQ_AFTER;
+      r.point = at(0);
+      r.instr = at(0).instr;
+      r.stop = at(0).evl;
+      r.kill_seq = at(0).seq + 1;
+      r.expected.stag = at(0).disp.stag;
+      r.expected.tag = at(0).tag;
+      r.expected.after = 1'b1;
+      irq_after_head++;
     end else if (table_q.size() > 0) begin
       r.point_case = IRQ_HEAD;
       r.point = at(0);
@@ -1452,6 +1524,7 @@ class avc_trap_model extends avc_ref_model;
     avc_trap_entry y;
     r.kill_mask = mask;
     foreach (table_q[i]) if (flush_kills(table_q[i])) r.merged_flush = 1'b1;
+    foreach (table_q[i]) if (!mask[table_q[i].tag] && table_q[i].instr != null) r.survivors.push_back(table_q[i].instr);
     if (horizon_valid) begin
       horizon_valid = 1'b0;
       irq_horizon_drops++;
@@ -1504,6 +1577,7 @@ class avc_trap_model extends avc_ref_model;
       irq_live = null;
       irq_wait_since = NEVER;
       irq_last_accept = cycle;
+      if (r.point_case != IRQ_IDLE) irq_retired_since = 1'b0;
     end else if (!pending && irq_live == null) begin
       irq_wait_since = NEVER;
     end
@@ -1511,16 +1585,51 @@ class avc_trap_model extends avc_ref_model;
     irq_accepting = null;
   endfunction
 
+  // Cycles from the rise to the last retire record that the scalar core waits for before it takes the
+  // interrupt: the entries the accept keeps, or the accept itself when it keeps none
+  function int irq_take_cycle(avc_irq_rec r);
+    int take = r.accept;
+    foreach (r.survivors[i]) begin
+      if (!r.survivors[i].retired) return -1;
+      take = max2(take, r.survivors[i].ret_cycle);
+    end
+    return take;
+  endfunction
+
+  function string irq_take_text(output int worst);
+    int count;
+    int total;
+    avc_irq_rec slowest;
+    worst = -1;
+    foreach (irqs[i]) begin
+      int take;
+      if (irqs[i].accept < 0) continue;
+      take = irq_take_cycle(irqs[i]);
+      if (take < 0) continue;
+      count++;
+      total += take - irqs[i].rise;
+      if (take - irqs[i].rise > worst) begin
+        worst = take - irqs[i].rise;
+        slowest = irqs[i];
+      end
+    end
+    if (count == 0) return "no interrupt taken";
+    return $sformatf("rise to the last retire record before the interrupt is taken: max %0d cycles, mean %0.1f over %0d accepts, slowest %s, %s",
+                     worst, real'(total) / count, count, slowest.describe(), slowest.wait_text());
+  endfunction
+
   function string irq_counts();
     return $sformatf({"interrupt accepts stop %0d after %0d head %0d idle %0d, cancelled %0d, kills %0d merged with a flush %0d, ",
                       "horizons dropped %0d with %0d dispatches under the dropped one, cycles waiting on an event or a stopped entry %0d, ",
                       "max latency %0d (%0d behind plain arithmetic); held back in hold cycles: requests %0d dispatches %0d ",
-                      "retirements %0d decisions %0d releases %0d; requests held behind a reserved interrupted entry %0d"},
+                      "retirements %0d decisions %0d releases %0d; requests held behind a reserved interrupted entry %0d; ",
+                      "cycles waiting for progress %0d, accepts after an unwritten head %0d, head points flushed to idle %0d"},
                      irq_case_count[IRQ_STOP], irq_case_count[IRQ_AFTER], irq_case_count[IRQ_HEAD],
                      irq_case_count[IRQ_IDLE], irq_cancels, irq_kill_count, irq_merged_flushes,
                      irq_horizon_drops, irq_covered_dispatches, irq_wait_cycles, irq_max_latency,
                      irq_max_plain_latency, irq_held_requests, irq_held_dispatches, irq_held_retires,
-                     irq_held_decisions, irq_held_releases, irq_reserved_waits);
+                     irq_held_decisions, irq_held_releases, irq_reserved_waits, irq_progress_waits, irq_after_head,
+                     irq_flushed_heads);
   endfunction
 
   function string trap_counts();
