@@ -203,9 +203,13 @@ class avc_irq_back_to_back_test extends avc_test;
   int lowered_at = -NEVER;
   int low_in_accept;
 
+  int record_index;
+  int directed_checks;
+
   virtual function void configure(avc_env env);
     env.knobs.num_instrs = 1500;
-    env.knobs.irq_pct = 100;
+    env.knobs.random_traffic = 1'b0;
+    env.knobs.irq_pct = 0;
     env.knobs.irq_gap_min = 1;
     env.knobs.irq_gap_max = 1;
     env.knobs.irq_busy_pct = 0;
@@ -216,6 +220,161 @@ class avc_irq_back_to_back_test extends avc_test;
     env.knobs.stall_cycles = 2000;
     env.knobs.progress_every = 2000;
   endfunction
+
+  function void check(avc_env env, bit cond, string msg);
+    directed_checks++;
+    env.sb.check(cond, msg);
+  endfunction
+
+  // Next accept of the model at or after a cycle, within a limit
+  task wait_accept(avc_env env, int from, int limit, output avc_irq_rec r);
+    r = null;
+    for (int i = 0; i < limit && r == null; i++) begin
+      env.wait_cycles(1);
+      while (record_index < env.model.irqs.size() && r == null) begin
+        if (env.model.irqs[record_index].accept >= from) r = env.model.irqs[record_index];
+        record_index++;
+      end
+    end
+  endtask
+
+  task wait_resolved(avc_env env, avc_instr instr);
+    avc_trap_entry e;
+    env.wait_dispatched(instr);
+    for (int i = 0; i < 100; i++) begin
+      e = env.model.entry_of(int'(instr.tag));
+      if (e != null && e.instr == instr && e.resolved_cycle < env.cycle) return;
+      env.wait_cycles(1);
+    end
+    check(env, 1'b0, {"never resolved: ", instr.describe()});
+  endtask
+
+  function avc_instr manual_load(int vl);
+    avc_instr load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, vl);
+    load.xlate_manual = 1'b1;
+    return load;
+  endfunction
+
+  function void expect_point(avc_env env, avc_irq_rec r, int rise, int latency, bit after, avc_instr point,
+                             string what);
+    if (r == null) begin
+      check(env, 1'b0, $sformatf("%s: no accept", what));
+      return;
+    end
+    check(env, r.accept - rise == latency && r.seen.after == after && !r.seen.idle && r.seen.stag == point.stag,
+          $sformatf("%s: accept %0d cycles after the rise with stag %0d after %b idle %b, expected %0d cycles, stag %0d after %b",
+                    what, r.accept - rise, r.seen.stag, r.seen.after, r.seen.idle, latency, point.stag, after));
+    $display("figure: %s: accept %0d cycles after the rise, after %b", what, r.accept - rise, r.seen.after);
+  endfunction
+
+  // The progress rules one at a time, from reset, before the random run
+  task progress_cases(avc_env env);
+    avc_instr head = avc_instr::arith(FU_ALU, EEW_32, 16);
+    avc_instr young = avc_instr::arith(FU_MAC, EEW_32, 16);
+    avc_instr load;
+    avc_instr user;
+    avc_trap_entry e;
+    avc_irq_rec r;
+    int rise;
+    int grant;
+    string what;
+    env.scalar.refetch = 1'b0;
+    env.scalar.resume = 1'b0;
+
+    // A retirement after reset lets the first request kill an unwritten head
+    env.scalar.push(head);
+    env.wait_retired(head);
+    env.wait_idle();
+
+    // An entry retired since the last accept, so the request kills an unwritten load at the head
+    what = "unwritten load at the head after a retirement";
+    $display("cycle %0d: %s", env.cycle, what);
+    load = manual_load(8);
+    user = avc_instr::arith(FU_ALU, EEW_32, 8);
+    env.scalar.push(load);
+    env.scalar.push(user);
+    env.wait_dispatched(user);
+    env.wait_cycles(2);
+    rise = env.cycle;
+    env.scalar.raise_irq();
+    wait_accept(env, rise, 40, r);
+    expect_point(env, r, rise, 3, 1'b0, load, what);
+    env.wait_idle();
+
+    // Nothing retired since: the request waits for the load's first grant
+    what = "unwritten load at the head with nothing retired since the last accept";
+    $display("cycle %0d: %s", env.cycle, what);
+    load = manual_load(8);
+    user = avc_instr::arith(FU_ALU, EEW_32, 8);
+    user.hold_requests = 1'b1;
+    env.scalar.push(load);
+    env.scalar.push(user);
+    wait_resolved(env, load);
+    env.wait_dispatched(user);
+    rise = env.cycle;
+    env.scalar.raise_irq();
+    env.wait_cycles(12);
+    check(env, env.model.irq_live == null && record_index == env.model.irqs.size(),
+          $sformatf("%s: a request started before any progress", what));
+    env.lsu.inject(load, avc_instr::xlate_range(0, 7));
+    wait_accept(env, rise, 60, r);
+    e = env.model.entry_of(int'(load.tag));
+    grant = e != null && e.instr == load ? e.grant_cycle[0] : NEVER;
+    expect_point(env, r, grant + 1, 3, 1'b1, load, {what, ", from the cycle after its grant"});
+    user.hold_requests = 1'b0;
+    env.wait_idle();
+
+    // The load, the point of an after accept, retired while the level was low: the next request starts at once
+    what = "unwritten load at the head after a retirement with the level low";
+    $display("cycle %0d: %s", env.cycle, what);
+    env.wait_cycles(20);
+    load = manual_load(8);
+    user = avc_instr::arith(FU_ALU, EEW_32, 8);
+    env.scalar.push(load);
+    env.scalar.push(user);
+    wait_resolved(env, load);
+    env.wait_dispatched(user);
+    env.wait_cycles(2);
+    rise = env.cycle;
+    env.scalar.raise_irq();
+    wait_accept(env, rise, 40, r);
+    expect_point(env, r, rise, 3, 1'b0, load, what);
+    env.wait_idle();
+
+    // Reset, then nothing has retired since it
+    env.assert_reset(3);
+    env.wait_cycles(1);
+    while (env.reset_left > 0) env.wait_cycles(1);
+    // Nothing has retired since reset and nothing is written: the point lands after a resolved arithmetic head
+    what = "first request after reset, resolved arithmetic head, nothing written or retired";
+    $display("cycle %0d: %s", env.cycle, what);
+    head = avc_instr::arith(FU_ALU, EEW_32, 16);
+    head.hold_requests = 1'b1;
+    young.hold_requests = 1'b1;
+    env.scalar.push(head);
+    env.scalar.push(young);
+    wait_resolved(env, head);
+    env.wait_dispatched(young);
+    env.wait_cycles(2);
+    rise = env.cycle;
+    env.scalar.raise_irq();
+    wait_accept(env, rise, 40, r);
+    expect_point(env, r, rise, 3, 1'b1, head, what);
+    head.hold_requests = 1'b0;
+    young.hold_requests = 1'b0;
+    env.wait_idle();
+
+    env.scalar.refetch = 1'b1;
+    env.scalar.resume = 1'b1;
+  endtask
+
+  virtual task run(avc_env env);
+    env.wait_reset_done();
+    progress_cases(env);
+    env.knobs.irq_pct = 100;
+    env.knobs.random_traffic = 1'b1;
+    env.wait_idle();
+  endtask
 
   // The one low cycle falls in the accept cycle itself when the start is known, else in the cycle after
   // it; the scalar model raises the level again in the next cycle
@@ -254,7 +413,8 @@ class avc_irq_back_to_back_test extends avc_test;
              m.irq_max_latency, low_in_accept, m.irq_take_text(take));
     env.sb.check(env.scalar.generated == env.knobs.num_instrs,
                  $sformatf("%0d of %0d instructions generated", env.scalar.generated, env.knobs.num_instrs));
-    env.sb.check(accepts >= 200, $sformatf("only %0d accepts", accepts));
+    env.sb.check(accepts >= 200 && directed_checks >= 5, $sformatf("only %0d accepts and %0d directed checks", accepts,
+                                                                    directed_checks));
   endfunction
 endclass
 

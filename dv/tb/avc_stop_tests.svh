@@ -343,8 +343,9 @@ class avc_dir_write_retiring_test extends avc_irq_base;
       expect_true(env, injected_cycles.size() > 0 && injected_cycles[$] == event_cycle,
                   $sformatf("%s: scenario missed, last request in %0d, event in %0d", what,
                             injected_cycles.size() > 0 ? injected_cycles[$] : -1, event_cycle));
-      expect_true(env, !granted_at(inject_fu, event_cycle),
-                  $sformatf("%s: request in the retire cycle %0d granted", what, event_cycle));
+      foreach (injected_cycles[i])
+        expect_true(env, !granted_at(inject_fu, injected_cycles[i]),
+                    $sformatf("%s: request in %0d granted", what, injected_cycles[i]));
     end else begin
       expect_true(env, requested(load, event_cycle, 3) && !requested(load, event_cycle + 1, 3),
                   $sformatf("%s: scenario missed, group 3 requested in the event cycle %0b and after it %0b", what,

@@ -650,11 +650,16 @@ class avc_trap_model extends avc_ref_model;
       if (int'(e.disp.op_class) != fu) sb.fail({what, ": testbench used the wrong FU for ", e.name()});
       k = group * e.nf + field;
 
-      // A request for a completed group is a protocol error, and it is refused once the entry owes nothing
+      // A request for a completed group is a protocol error, and it is refused once every field of its
+      // element group has completed; a segment field with another field still open follows the usual rules
       if (e.done[k]) begin
+        bit fields_done = 1'b1;
+        for (int f = 0; f < e.nf; f++)
+          if (group * e.nf + f < MAX_GROUPS && e.groups[group * e.nf + f] && !e.done[group * e.nf + f])
+            fields_done = 1'b0;
         illegal(ERR_WRITE_DONE, cycle, $sformatf("%s for a completed group of %s", what, e.name()));
-        sb.check(out.wr_grant[fu] === 1'b0 || !e.owed_done(),
-                 $sformatf("%s: granted for a completed group of %s, which has completed every group it owes",
+        sb.check(out.wr_grant[fu] === 1'b0 || !fields_done,
+                 $sformatf("%s: granted for a completed group of %s, whose element group has completed every field",
                            what, e.name()));
         continue;
       end
