@@ -341,6 +341,22 @@ class avc_irq_back_to_back_test extends avc_test;
     expect_point(env, r, rise, 3, 1'b0, load, what);
     env.wait_idle();
 
+    // Nothing retired since that head accept. A head load with no groups retires while the level is high,
+    // and its retire cycle starts the request.
+    what = "level high before the retirement of a load with no groups";
+    $display("cycle %0d: %s", env.cycle, what);
+    load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 0);
+    user = manual_load(8);
+    env.scalar.push(load);
+    env.scalar.push(user);
+    env.wait_dispatched(user);
+    rise = env.cycle;
+    env.scalar.raise_irq();
+    env.wait_retired(load);
+    wait_accept(env, rise, 40, r);
+    expect_point(env, r, load.ret_cycle - 1, 3, 1'b0, user, {what, ", from its retire cycle"});
+    env.wait_idle();
+
     // Reset, then nothing has retired since it
     env.assert_reset(3);
     env.wait_cycles(1);
@@ -413,7 +429,7 @@ class avc_irq_back_to_back_test extends avc_test;
              m.irq_max_latency, low_in_accept, m.irq_take_text(take));
     env.sb.check(env.scalar.generated == env.knobs.num_instrs,
                  $sformatf("%0d of %0d instructions generated", env.scalar.generated, env.knobs.num_instrs));
-    env.sb.check(accepts >= 200 && directed_checks >= 5, $sformatf("only %0d accepts and %0d directed checks", accepts,
+    env.sb.check(accepts >= 200 && directed_checks >= 6, $sformatf("only %0d accepts and %0d directed checks", accepts,
                                                                     directed_checks));
   endfunction
 endclass

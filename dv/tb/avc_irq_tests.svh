@@ -1258,7 +1258,13 @@ class avc_irq_horizon_forget_test extends avc_irq_base;
     expect_survived(env, later, what);
   endtask
 
+  // A retirement after reset comes first, so that a request with nothing written kills the resolved head
   virtual task run(avc_env env);
+    avc_instr warm = avc_instr::arith(FU_ALU, EEW_32, 8);
+    void'(send(env, warm));
+    env.wait_dispatched(warm);
+    env.scalar.resolve_to(warm.stag);
+    env.wait_retired(warm);
     forget_case(env, 1'b0);
     forget_case(env, 1'b1);
     env.wait_idle();
@@ -1339,7 +1345,7 @@ class avc_irq_latency_test extends avc_test;
     int accepts = 0;
     int plain = 0;
     int worst = -1;
-    int unblocked = -1;
+    int blocked_worst = -1;
     int blocked = 0;
     int take;
     avc_irq_rec slowest;
@@ -1349,14 +1355,19 @@ class avc_irq_latency_test extends avc_test;
       accepts++;
       if (!r.plain) continue;
       plain++;
-      if (r.waited_stopped > 0) blocked++;
-      else unblocked = max2(unblocked, r.latency);
+
+      // A level raised while the previous point still finishes waits for it by rule, so it is shown apart
+      if (r.waited_stopped > 0) begin
+        blocked++;
+        blocked_worst = max2(blocked_worst, r.latency);
+        continue;
+      end
       if (slowest == null || r.latency > slowest.latency) slowest = r;
     end
     $display("figure: interrupt accept behind plain arithmetic: max %0d cycles from the rise of i_irq_pending over %0d accepts, requirement %0d",
-             worst_of(slowest), plain, REQUIREMENT);
-    $display("figure: %0d of those accepts waited for an entry stopped by the accept before; the others took at most %0d cycles",
-             blocked, unblocked);
+             worst_of(slowest), plain - blocked, REQUIREMENT);
+    $display("figure: %0d more accepts were raised while the entry stopped by the accept before still owed groups, and took at most %0d cycles",
+             blocked, blocked_worst);
     if (slowest != null) $display("interrupts: slowest request %s, %s", slowest.describe(), slowest.wait_text());
     $display("figure: %s", m.irq_take_text(take));
     worst = worst_of(slowest);
