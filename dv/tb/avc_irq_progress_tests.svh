@@ -267,8 +267,8 @@ class avc_irq_back_to_back_test extends avc_test;
     $display("figure: %s: accept %0d cycles after the rise, after %b", what, r.accept - rise, r.seen.after);
   endfunction
 
-  // The progress rules one at a time, from reset, before the random run
-  task progress_cases(avc_env env);
+  // The progress rules one at a time from reset, before the random run
+  task progress_early(avc_env env);
     avc_instr head = avc_instr::arith(FU_ALU, EEW_32, 16);
     avc_instr young = avc_instr::arith(FU_MAC, EEW_32, 16);
     avc_instr load;
@@ -341,6 +341,44 @@ class avc_irq_back_to_back_test extends avc_test;
     expect_point(env, r, rise, 3, 1'b0, load, what);
     env.wait_idle();
 
+    env.scalar.refetch = 1'b1;
+    env.scalar.resume = 1'b1;
+  endtask
+
+  // A retirement in the start cycle, then the first request after a reset, after the random run
+  task progress_late(avc_env env);
+    avc_instr head = avc_instr::arith(FU_ALU, EEW_32, 16);
+    avc_instr young = avc_instr::arith(FU_MAC, EEW_32, 16);
+    avc_instr load;
+    avc_instr user;
+    avc_trap_entry e;
+    avc_irq_rec r;
+    int rise;
+    int grant;
+    string what;
+    env.scalar.refetch = 1'b0;
+    env.scalar.resume = 1'b0;
+
+    // A retirement after the last accept of the random run
+    env.scalar.push(head);
+    env.wait_retired(head);
+    env.wait_idle();
+
+    // An entry retired since the last accept, so the request kills an unwritten load at the head
+    what = "unwritten load at the head after a retirement";
+    $display("cycle %0d: %s", env.cycle, what);
+    load = manual_load(8);
+    user = avc_instr::arith(FU_ALU, EEW_32, 8);
+    env.scalar.push(load);
+    env.scalar.push(user);
+    env.wait_dispatched(user);
+    env.wait_cycles(2);
+    rise = env.cycle;
+    env.scalar.raise_irq();
+    wait_accept(env, rise, 40, r);
+    expect_point(env, r, rise, 3, 1'b0, load, what);
+    env.wait_idle();
+
     // Nothing retired since that head accept. A head load with no groups retires while the level is high,
     // and its retire cycle starts the request.
     what = "level high before the retirement of a load with no groups";
@@ -361,6 +399,7 @@ class avc_irq_back_to_back_test extends avc_test;
     env.assert_reset(3);
     env.wait_cycles(1);
     while (env.reset_left > 0) env.wait_cycles(1);
+
     // Nothing has retired since reset and nothing is written: the point lands after a resolved arithmetic head
     what = "first request after reset, resolved arithmetic head, nothing written or retired";
     $display("cycle %0d: %s", env.cycle, what);
@@ -386,9 +425,17 @@ class avc_irq_back_to_back_test extends avc_test;
 
   virtual task run(avc_env env);
     env.wait_reset_done();
-    progress_cases(env);
+    progress_early(env);
     env.knobs.irq_pct = 100;
     env.knobs.random_traffic = 1'b1;
+    env.wait_idle();
+
+    // Give the level up, let a request under way end, then the remaining directed cases
+    env.knobs.irq_pct = 0;
+    env.scalar.lower_irq();
+    env.wait_cycles(8);
+    env.wait_idle();
+    progress_late(env);
     env.wait_idle();
   endtask
 
