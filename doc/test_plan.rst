@@ -122,8 +122,9 @@ Top-level tests
        in every cycle from two before the start to the accept cycle, the
        worst trap latency of a random run with interrupts and faults, printed
        by the test, and flushes every cycle, every second and every third
-       cycle around a request, with the accept checked against 3 cycles after
-       the start
+       cycle around a request, and one flush in the start or a hold cycle
+       that removes every unresolved entry, with the accept checked against
+       3 cycles after the start
    * - Interrupt progress
      - ``irq_back_to_back``
      - The level raised again one cycle after every accept over a mix of

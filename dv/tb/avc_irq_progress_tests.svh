@@ -567,7 +567,56 @@ class avc_irq_flush_storm_test extends avc_irq_base;
     if (written) expect_survived(env, writer, what);
   endtask
 
+  // One flush in T, T + 1 or T + 2 removes every unresolved entry behind the written one, with one
+  // more instruction dispatched in the start cycle
+  task single_case(avc_env env, int offset);
+    avc_instr writer = avc_instr::arith(FU_MAC, EEW_32, 8);
+    avc_instr late = avc_instr::arith(FU_ALU, EEW_32, 8);
+    avc_irq_rec r;
+    int rise;
+    int killed;
+    string what = $sformatf("one flush in %s behind a written entry, with a dispatch in the start cycle", offset_text(offset));
+    $display("cycle %0d: %s", env.cycle, what);
+    env.wait_idle();
+    pool.delete();
+    for (int i = 0; i < 10; i++) begin
+      avc_instr instr = avc_instr::arith(i % 2 ? FU_ALU : FU_PERM, EEW_32, 8 * urange(1, 4));
+      instr.hold_requests = 1'b1;
+      pool.push_back(instr);
+    end
+    writer.cpl_wait = 80;
+    void'(send(env, writer));
+    foreach (pool[i]) void'(send(env, pool[i]));
+    env.scalar.branch(pool[0].stag);
+    wait_grants(env, writer, 8'b1, what);
+    env.wait_dispatched(pool[pool.size() - 1]);
+    env.wait_cycles(2);
+    rise = env.cycle;
+    void'(raise(env));
+    void'(send(env, late));
+    flush_tag = writer.stag;
+    if (offset == 0) env.scalar.flush(flush_tag);
+    else flush_at = rise + offset;
+    wait_accept(env, what, 60, r);
+    flush_at = -1;
+    env.wait_cycles(2);
+    env.scalar.branch_done();
+    env.wait_idle();
+    if (r == null) return;
+    foreach (pool[i]) if (pool[i].squashed && pool[i].kill_cycle == rise + offset) killed++;
+    storm_kills += killed;
+    worst = max2(worst, r.accept - rise);
+    figures.push_back($sformatf("%s: %s accept %0d cycles after the rise, %0d entries flushed", what,
+                                r.point_case.name(), r.accept - rise, killed));
+    expect_true(env, killed == pool.size(), $sformatf("%s: scenario missed, %0d entries flushed", what, killed));
+    expect_true(env, r.accept - rise == BOUND && r.start == rise,
+                $sformatf("%s: request started %0d and accepted %0d cycles after the rise, expected %0d (%s)", what,
+                          r.start - rise, r.accept - rise, BOUND, r.describe()));
+    expect_survived(env, writer, what);
+  endtask
+
   virtual task run(avc_env env);
+    for (int offset = 0; offset <= 2; offset++) single_case(env, offset);
     for (int every = 1; every <= 3; every++)
       for (int first = -2; first <= 2; first++) begin
         storm_case(env, every, first, 1'b1);

@@ -49,6 +49,7 @@ class avc_irq_rec;
   int waited_progress;
   bit retired_before;
   bit superseded;
+  int suppressed_at = -1;
   int after_accept = NEVER;
   avc_instr survivors[$];
 
@@ -437,6 +438,8 @@ class avc_trap_model extends avc_ref_model;
   int irq_progress_waits;
   int irq_after_head;
   int irq_flushed_heads;
+  int irq_suppressed_supersedes;
+  bit suppressed_now;
   int irq_kill_count;
   int irq_merged_flushes;
   int irq_horizon_drops;
@@ -535,6 +538,7 @@ class avc_trap_model extends avc_ref_model;
   function void step_cycle(int cycle, avc_in_t in, avc_out_t out, avc_out_t next, avc_instr presented,
                            bit cut);
     sb.cycle = cycle;
+    if (!cut) irq_resolve_suppressed(cycle, next);
     check_outputs(cycle, out);
     check_irq_accept(cycle, out);
     check_settled(cycle, out);
@@ -547,6 +551,7 @@ class avc_trap_model extends avc_ref_model;
     check_release(cycle, out);
     event_entry = null;
     flush_ok = 1'b0;
+    suppressed_now = 1'b0;
     apply_xlate(cycle, in);
     if (!cut) begin
       decide(cycle, in, out, next);
@@ -941,6 +946,7 @@ class avc_trap_model extends avc_ref_model;
       sb.fail($sformatf("o_ans_event_valid is %b", next.ans_event_valid));
     end else if (candidate != null && flush_kills(candidate)) begin
       suppressed_events++;
+      suppressed_now = cycle <= candidate.trigger + 3;
     end else if (candidate != null && cycle + 1 >= candidate.trigger + 4 && !candidate.late_event &&
                  !(irq_live != null && irq_live.start + 3 == cycle && candidate.seq >= irq_live.kill_seq - 1)) begin
       candidate.late_event = 1'b1;
@@ -1419,6 +1425,27 @@ class avc_trap_model extends avc_ref_model;
     return empty_only || !dispatched;
   endfunction
 
+  // End the request at cycle, as a decision in that hold cycle does
+  function void irq_supersede(int cycle);
+    irq_live.cancel = cycle;
+    irq_live.superseded = 1'b1;
+    for (int c = cycle + 1; c <= irq_live.start + 3; c++) irq_hold.delete(c);
+    for (int c = cycle + 2; c <= irq_live.start + 4; c++) irq_no_release.delete(c);
+    irqs.push_back(irq_live);
+    irq_cancels++;
+    irq_live = null;
+  endfunction
+
+  // A decision that a same-cycle flush suppresses still supersedes the request, but no port shows it, so a
+  // hold cycle with such a candidate is settled by the output of the accept cycle. For the first hold cycle
+  // that output is seen at the start of the second one, before its checks.
+  function void irq_resolve_suppressed(int cycle, avc_out_t next);
+    if (irq_live == null || irq_live.suppressed_at < 0 || cycle != irq_live.start + 2) return;
+    if (next.irq_accept_valid === 1'b1) return;
+    irq_suppressed_supersedes++;
+    irq_supersede(irq_live.suppressed_at);
+  endfunction
+
   // Start and supersession, once the decision of this cycle is known and before retirement
   function void irq_request(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
     bit outstanding = 1'b0;
@@ -1432,14 +1459,16 @@ class avc_trap_model extends avc_ref_model;
 
     // A decision in a hold cycle supersedes the request, whose hold ends with this cycle; flushes never cancel
     if (irq_live != null) begin
-      if (event_entry == null || cycle == irq_live.start + 3) return;
-      irq_live.cancel = cycle;
-      irq_live.superseded = 1'b1;
-      for (int c = cycle + 1; c <= irq_live.start + 3; c++) irq_hold.delete(c);
-      for (int c = cycle + 2; c <= irq_live.start + 4; c++) irq_no_release.delete(c);
-      irqs.push_back(irq_live);
-      irq_cancels++;
-      irq_live = null;
+      if (cycle == irq_live.start + 3) return;
+      if (event_entry != null) begin
+        irq_supersede(cycle);
+        return;
+      end
+      if (suppressed_now && irq_live.suppressed_at < 0) irq_live.suppressed_at = cycle;
+      if (irq_live.suppressed_at == cycle && cycle == irq_live.start + 2 && next.irq_accept_valid !== 1'b1) begin
+        irq_suppressed_supersedes++;
+        irq_supersede(cycle);
+      end
       return;
     end
 
@@ -1628,13 +1657,14 @@ class avc_trap_model extends avc_ref_model;
                       "horizons dropped %0d with %0d dispatches under the dropped one, cycles waiting on an event or a stopped entry %0d, ",
                       "max latency %0d (%0d behind plain arithmetic); held back in hold cycles: requests %0d dispatches %0d ",
                       "retirements %0d decisions %0d releases %0d; requests held behind a reserved interrupted entry %0d; ",
-                      "cycles waiting for progress %0d, accepts after an unwritten head %0d, head points flushed to idle %0d"},
+                      "cycles waiting for progress %0d, accepts after an unwritten head %0d, head points flushed to idle %0d, ",
+                      "requests superseded by a decision that a flush suppressed %0d"},
                      irq_case_count[IRQ_STOP], irq_case_count[IRQ_AFTER], irq_case_count[IRQ_HEAD],
                      irq_case_count[IRQ_IDLE], irq_cancels, irq_kill_count, irq_merged_flushes,
                      irq_horizon_drops, irq_covered_dispatches, irq_wait_cycles, irq_max_latency,
                      irq_max_plain_latency, irq_held_requests, irq_held_dispatches, irq_held_retires,
                      irq_held_decisions, irq_held_releases, irq_reserved_waits, irq_progress_waits, irq_after_head,
-                     irq_flushed_heads);
+                     irq_flushed_heads, irq_suppressed_supersedes);
   endfunction
 
   function string trap_counts();

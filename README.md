@@ -144,6 +144,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
 | Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 3 cycles over 546 and 788 accepts on two seeds | `make test TESTS=tb:irq_latency` |
+| Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 33 at most and 10.5 on average over 866 accepts on seed 2; seed 1 fails on its first request after reset | `make test TESTS=tb:irq_latency` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 171 of 8,738 (1.96%), counts that match the netlist | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
