@@ -127,9 +127,13 @@ Top-level tests
        3 cycles after the start
    * - Interrupt progress
      - ``irq_back_to_back``
-     - The level raised again one cycle after every accept over a mix of
-       loads, stores and arithmetic, with every instruction retired or
-       squashed, the table drained and the watchdog quiet
+     - The level raised again one cycle after every accept, or low in the
+       accept cycle itself and high from the next, over a mix of loads,
+       stores and arithmetic, with every instruction retired or squashed, the
+       table drained and the watchdog quiet. Around the random run, directed
+       cases take the progress rules one at a time: a retirement since the
+       last accept, a first grant, a retirement in the start cycle and the
+       first request after reset
    * - Interrupt latency
      - ``irq_latency``
      - Cycles from the rise of ``i_irq_pending`` to the accept behind
