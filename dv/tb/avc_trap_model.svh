@@ -1348,8 +1348,9 @@ class avc_trap_model extends avc_ref_model;
     return due;
   endfunction
 
-  // A store has written once its release limit passed vstart, anything else once a group was granted
-  function bit has_written(avc_trap_entry e);
+  // A resolved store has written once its release limit passed vstart, anything else once a group was granted
+  function bit has_written(avc_trap_entry e, int cycle);
+    if (e.resolved_cycle > cycle) return 1'b0;
     if (e.is_store) return e.rel_any && e.rel_limit > e.vstart;
     return e.granted != '0;
   endfunction
@@ -1411,6 +1412,7 @@ class avc_trap_model extends avc_ref_model;
 
   // Written in an earlier cycle: a grant before this one, or a store release up to this one
   function bit written_before(avc_trap_entry e, int cycle);
+    if (e.resolved_cycle > cycle) return 1'b0;
     if (e.is_store) return e.rel_any && e.rel_limit > e.vstart;
     for (int k = 0; k < MAX_GROUPS; k++) if (e.granted[k] && e.grant_cycle[k] < cycle) return 1'b1;
     return 1'b0;
@@ -1511,7 +1513,7 @@ class avc_trap_model extends avc_ref_model;
   function void choose_point(avc_irq_rec r);
     avc_trap_entry written = null;
     r.expected = '0;
-    for (int i = table_q.size() - 1; i >= 0 && written == null; i--) if (has_written(at(i))) written = at(i);
+    for (int i = table_q.size() - 1; i >= 0 && written == null; i--) if (has_written(at(i), r.start + 1)) written = at(i);
     if (written != null) begin
       r.point = written;
       r.instr = written.instr;
