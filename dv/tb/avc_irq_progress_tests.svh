@@ -135,12 +135,14 @@ class avc_irq_trap_latency_test extends avc_irq_base;
 
   virtual function void final_check(avc_env env);
     foreach (worst_by[kind]) $display("trap latency with interrupts: %s: max %0d cycles", kind, worst_by[kind]);
-    $display("figure: trap and trim latency with interrupt requests and flushes around the settling report: max %0d cycles over %0d events, target %0d; %0d rounds taken by an accept first, %0d flushes that killed",
-             worst, events, TARGET, preempted, flushes_killing);
+    $display("figure: trap and trim latency with interrupt requests and flushes around the settling report: max %0d cycles over %0d events, target %0d; %0d rounds taken by an accept first, %0d requests superseded by a decision, %0d flushes that killed",
+             worst, events, TARGET, preempted, env.model.irq_cancels, flushes_killing);
     expect_true(env, events >= 12 && flushes_killing >= 10,
                 $sformatf("only %0d events and %0d killing flushes", events, flushes_killing));
     expect_true(env, env.model.max_trap_latency <= TARGET,
                 $sformatf("reference model saw a trap latency of %0d cycles", env.model.max_trap_latency));
+    foreach (env.model.irqs[i]) if (env.model.irqs[i].accept >= 0) accepts_seen++;
+    latency_max = env.model.irq_max_latency;
     super.final_check(env);
   endfunction
 endclass
@@ -629,6 +631,7 @@ class avc_irq_flush_storm_test extends avc_irq_base;
     figures.push_back($sformatf("flush storms: longest rise to accept %0d cycles, bound %0d, %0d flushes, %0d entries flushed ahead of an accept",
                                 worst, BOUND, storm_flushes, storm_kills));
     expect_true(env, storm_kills >= 30, $sformatf("scenario missed, only %0d entries flushed during requests", storm_kills));
+    latency_max = worst;
     super.final_check(env);
   endfunction
 endclass
