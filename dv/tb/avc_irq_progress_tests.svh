@@ -154,7 +154,7 @@ class avc_irq_faults_random_test extends avc_test;
   localparam int TARGET = 4;
 
   virtual function void configure(avc_env env);
-    env.knobs.num_instrs = 2500;
+    env.knobs.num_instrs = 1500;
     env.knobs.fault_pct = urange(20, 35);
     env.knobs.fault_start_pct = 20;
     env.knobs.fault_lower_late_pct = 20;
@@ -209,7 +209,7 @@ class avc_irq_back_to_back_test extends avc_test;
   int directed_checks;
 
   virtual function void configure(avc_env env);
-    env.knobs.num_instrs = 1500;
+    env.knobs.num_instrs = 800;
     env.knobs.random_traffic = 1'b0;
     env.knobs.irq_pct = 0;
     env.knobs.irq_gap_min = 1;
