@@ -4,6 +4,14 @@
 set period 2500
 create_clock -name i_clk -period $period [get_ports i_clk]
 
+# Clock uncertainty
+# Setup keeps 50 ps for jitter and for the slack that later changes take, and
+# hold keeps 10 ps for skew that the extraction does not see.
+set setup_uncertainty 50
+set hold_uncertainty 10
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks i_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks i_clk]
+
 # Port budgets
 # The logic outside a registered port takes 40% of the period. The write
 # request and grant form the one combinational path through the block, so the
