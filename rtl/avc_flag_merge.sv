@@ -65,13 +65,12 @@ module avc_flag_merge
   logic [NUM_ENTRIES-1:0] alloc_hit;
   logic [NUM_ENTRIES-1:0] retire_hit;
 
-  logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_tag_hit;
-  logic [NUM_FUS-1:0] report_tag_valid;
-  logic [NUM_FUS-1:0][FIELD_W-1:0] report_nf_m1;
-  logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_done;
-  logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_flat;
-  logic [NUM_FUS-1:0][MAX_GROUPS-1:0] report_groups;
+  logic [NUM_FUS-1:0][2**FIELD_W-1:0][MAX_GROUPS-1:0] report_shapes;
   logic [NUM_FUS-1:0] report_repeat;
+  logic [NUM_FUS-1:0] report_kept;
+  logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_tag_hit;
+  logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_apply;
+  logic [NUM_FUS-1:0][NUM_ENTRIES-1:0][MAX_GROUPS-1:0] report_groups;
   logic [NUM_FUS-1:0][NUM_ENTRIES-1:0] report_hit;
   logic [NUM_ENTRIES-1:0] report_entry_hit;
 
@@ -99,26 +98,17 @@ module avc_flag_merge
   // The flat group is g * nf + field. A report is kept under the same rules
   // as in the completion tracker: its entry is valid, the field exists, the
   // group belongs to the entry and has not completed, and no lower port
-  // reports the same group in this cycle.
+  // reports the same group in this cycle. Each entry matches every report
+  // against its own field count and completed groups, because a lookup of
+  // these by tag sat on the path from the completion ports to the banks.
   always_comb begin
     for (int f = 0; f < NUM_FUS; f++) begin
-      report_tag_valid[f] = 1'b0;
-      report_nf_m1[f] = '0;
-      report_done[f] = '1;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        report_tag_hit[f][e] = i_cpl[f].tag == vcu_tag_t'(e);
-        if (report_tag_hit[f][e]) begin
-          report_tag_valid[f] = i_valid[e];
-          report_nf_m1[f] = i_entry[e].nf_m1;
-          report_done[f] = i_done_groups[e];
+      for (int shape = 0; shape < 2 ** FIELD_W; shape++) begin
+        report_shapes[f][shape] = '0;
+        if (i_cpl[f].field <= FIELD_W'(shape)) begin
+          report_shapes[f][shape] =
+              groups_t'(flat_decode(i_cpl[f].group, i_cpl[f].field, FIELD_W'(shape)));
         end
-      end
-
-      report_flat[f] = groups_t'(flat_decode(i_cpl[f].group, i_cpl[f].field, report_nf_m1[f]));
-
-      for (int g = 0; g < MAX_GROUPS; g++) begin
-        report_groups[f][g] = report_flat[f][g] && !report_done[f][g] &&
-            (i_cpl[f].field <= report_nf_m1[f]);
       end
 
       report_repeat[f] = 1'b0;
@@ -128,13 +118,17 @@ module avc_flag_merge
           report_repeat[f] = 1'b1;
         end
       end
+      report_kept[f] = i_cpl_valid[f] && !report_repeat[f];
     end
 
     report_entry_hit = '0;
     for (int f = 0; f < NUM_FUS; f++) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        report_hit[f][e] = i_cpl_valid[f] && report_tag_hit[f][e] && report_tag_valid[f] &&
-            (|report_groups[f]) && !report_repeat[f];
+        report_tag_hit[f][e] = i_cpl[f].tag == vcu_tag_t'(e);
+        report_groups[f][e]  = report_shapes[f][i_entry[e].nf_m1] & ~i_done_groups[e];
+        if (!report_tag_hit[f][e]) report_groups[f][e] = '0;
+        report_apply[f][e] = report_kept[f] && i_valid[e];
+        report_hit[f][e] = report_apply[f][e] && (|report_groups[f][e]);
         report_entry_hit[e] = report_entry_hit[e] || report_hit[f][e];
       end
     end
@@ -147,7 +141,7 @@ module avc_flag_merge
       bank_nxt[e] = bank[e];
       for (int f = 0; f < NUM_FUS; f++) begin
         for (int g = 0; g < MAX_GROUPS; g++) begin
-          if (report_hit[f][e] && report_groups[f][g]) begin
+          if (report_apply[f][e] && report_groups[f][e][g]) begin
             bank_nxt[e][g].fflags = bank_nxt[e][g].fflags | i_cpl[f].fflags;
             bank_nxt[e][g].vxsat  = bank_nxt[e][g].vxsat | i_cpl[f].vxsat;
           end
@@ -261,8 +255,13 @@ module avc_flag_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(alloc_hit & report_entry_hit)));
 
   for (genvar f = 0; f < NUM_FUS; f++) begin : gen_report_assert
-    a_report_one_group :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(report_groups[f]));
+    a_report_one_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(report_hit[f]));
+
+    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_entry
+      a_report_one_group :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(report_groups[f][e]));
+    end
   end
 
   a_retire_flags_known :
