@@ -149,12 +149,12 @@ Each of these has a directed test of its own, listed with the rest in
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +22.7 ps | `make synth` |
-| Area and flops before placement | none | 7,802.8 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
-| Worst setup and hold slack after routing, slow corner (WC) | not negative | +54.8 ps and +62.8 ps | `make pnr` |
-| Worst setup and hold slack after routing, fast corner (BC) | not negative | +257.6 ps and +20.1 ps | `make pnr` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 69,168 nets | `make pnr` |
-| Cells and area after routing, without fill and tap cells | none | 68,675 cells, 8,793.2 um2 | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +39.4 ps | `make synth` |
+| Area and flops before placement | none | 7,992.2 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +35.2 ps and +70.2 ps | `make pnr` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +246.8 ps and +27.2 ps | `make pnr` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 70,251 nets | `make pnr` |
+| Cells and area after routing, without fill and tap cells | none | 69,779 cells, 8,981.9 um2 | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist in the simulator | passes | `random_mix` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr` |
 
@@ -163,12 +163,13 @@ Every slack above is taken after the clock uncertainty of `syn/avc_vcu.sdc`,
 layout.
 
 The block is laid out whole at full size, with one config,
-`syn/pnr/config.mk`, and one SDC, `syn/avc_vcu.sdc`. It has 58,078 cells
+`syn/pnr/config.mk`, and one SDC, `syn/avc_vcu.sdc`. It has 59,289 cells
 after synthesis, past the 40,000 above which the requirements allow a layout
 at reduced sizes, but the whole layout closed, so no reduced layout was made.
-`make synth` took about 35 seconds. `make pnr` took about 15 minutes with the
-layout on four cores, of which the layout took 3.5 minutes and the gate-level
-run of `random_mix` 10 minutes.
+`make synth` took about 35 seconds. `make pnr` took 15 to 21 minutes with the
+layout on four cores, depending on the load of the machine. Of that, the layout
+took 3.5 to 10 minutes and the gate-level run of `random_mix` 8.5 to 10
+minutes.
 
 ## What was not run
 
@@ -202,9 +203,9 @@ run of `random_mix` 10 minutes.
   the retire-order property fails at depth 4, and the idle-progress property
   was not decided within 900 s. Both run in every simulation as bound
   assertions, and neither runs in CI (`formal/README.rst`).
-- Timing margins beyond the clock uncertainty are thin: +22.7 ps before
-  placement, on the path from `i_disp` to `o_disp_ready`, and +54.8 ps at the
-  slow corner after routing. Unrelated one-line changes have moved the
+- Timing margins beyond the clock uncertainty are thin: +39.4 ps before
+  placement and +35.2 ps at the slow corner after routing, both on the path
+  from `i_disp` to `o_disp_ready`. Unrelated one-line changes have moved the
   pre-placement slack by up to 60 ps.
 - QEMU raised no access fault for two PMP guards that covered a single
   element inside an access (`vle32.v` at element 5, `vle16ff.v` at element 12),
