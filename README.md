@@ -153,20 +153,27 @@ Each of these has a directed test of its own, listed with the rest in
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 1 of 6 proved unbounded after the interrupt rework: drain window (PDR). Store release, grants and flags pass their base case, but the induction step at depth 4 fails on the harness's interrupt lemma, and bounded to depth 12 they pass. Retire order and idle drain were not run | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +11.8 ps | `make synth` |
-| Area and flops before placement | none | 7,860.1 um2, 8,741 flops, 8,567 behind clock gates | `make synth` |
-| Worst setup and hold slack after routing, slow corner (WC) | not negative | +43.8 ps and +68.7 ps | `make pnr` |
-| Worst setup and hold slack after routing, fast corner (BC) | not negative | +281.8 ps and +31.0 ps | `make pnr` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 67,796 nets | `make pnr` |
-| Cells and area after routing, without fill and tap cells | none | 67,294 cells, 8,706.9 um2 | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +39.4 ps | `make synth` |
+| Area and flops before placement | none | 7,992.2 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +35.2 ps and +70.2 ps | `make pnr` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +246.8 ps and +27.2 ps | `make pnr` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 70,251 nets | `make pnr` |
+| Cells and area after routing, without fill and tap cells | none | 69,779 cells, 8,981.9 um2 | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist in the simulator | passes | `random_mix` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr` |
 
+Every slack above is taken after the clock uncertainty of `syn/avc_vcu.sdc`,
+50 ps for setup and 10 ps for hold, in synthesis and in every stage of the
+layout.
+
 The block is laid out whole at full size, with one config,
-`syn/pnr/config.mk`, and one SDC, `syn/avc_vcu.sdc`. It has 57,430 cells
+`syn/pnr/config.mk`, and one SDC, `syn/avc_vcu.sdc`. It has 59,289 cells
 after synthesis, past the 40,000 above which the requirements allow a layout
-at reduced sizes, but the whole layout closed, so no reduced layout was made. `make pnr` took about 22 minutes on four cores, most of it
-the gate-level run of `random_mix`.
+at reduced sizes, but the whole layout closed, so no reduced layout was made.
+`make synth` took about 35 seconds. `make pnr` took 15 to 21 minutes with the
+layout on four cores, depending on the load of the machine. Of that, the layout
+took 3.5 to 10 minutes and the gate-level run of `random_mix` 8.5 to 10
+minutes.
 
 ## What was not run
 
@@ -174,7 +181,7 @@ the gate-level run of `random_mix`.
   ASAP7 platform has no sign-off deck. The layout's GDS is merged by the flow
   but not checked by KLayout.
 - One extraction corner serves both the slow and the fast corner, and the SDC
-  sets no clock uncertainty or derating.
+  sets no derating.
 - `random_mix` runs on the synthesized netlist only, not on the routed one.
 - The register header was compared with the package by reading both (error
   bits, retire outcomes, answer kinds and trap causes). No build step checks
@@ -217,8 +224,9 @@ the gate-level run of `random_mix`.
   depth 4, and the idle-progress property was not decided within 900 s. Both
   run in every simulation as bound assertions, and neither runs in CI
   (`formal/README.rst`).
-- Timing margins are thin: +11.8 ps before placement, +43.8 ps at the slow
-  corner after routing, and unrelated one-line changes have moved the
+- Timing margins beyond the clock uncertainty are thin: +39.4 ps before
+  placement and +35.2 ps at the slow corner after routing, both on the path
+  from `i_disp` to `o_disp_ready`. Unrelated one-line changes have moved the
   pre-placement slack by up to 60 ps.
 - QEMU raised no access fault for two PMP guards that covered a single
   element inside an access (`vle32.v` at element 5, `vle16ff.v` at element 12),
