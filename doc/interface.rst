@@ -8,7 +8,8 @@ trims vl or completes. The functional units (FUs), the load-store unit (LSU)
 and the clock-gate controller sit outside it and talk to it through the ports
 below. This document gives everything that can be seen at those ports, so that
 you can build a model of the block from it alone. The types are in
-``rtl/avc_pkg.sv``.
+``rtl/avc_pkg.sv``. The companion memory address unit (``avc_mau``) is
+specified in the last chapter, "Memory address unit".
 
 Clock and reset
 ---------------
@@ -1170,3 +1171,898 @@ combinational in the cycle named; every other output is a register.
      - each unit
      - top
      - One pulse per ``err_bit_e`` kind, gathered into the sticky status
+
+Memory address unit
+-------------------
+
+The memory address unit (``avc_mau``) turns each vector memory instruction
+into element addresses, translates them page by page, reports every element's
+translation to the VCU and issues the physical accesses to the memory port in
+program order. It serves every memory mode of the VCU (unit-stride, strided,
+indexed, fault-only-first, whole-register and mask accesses), each with or
+without segments and masked or not. The TLB with its page walker, PMP and PMA
+checks, the data cache and store buffer, the load return path and the
+register-file read path sit outside it and are testbench models.
+
+``avc_mau`` has the VCU's clock, ``i_clk`` at 400 MHz, and its own
+synchronous active-low reset ``i_rst_n``. Every port is sampled on the rising
+edge of ``i_clk``. The types are in ``rtl/avc_mau_pkg.sv``, which imports
+``avc_pkg``. Element numbers, vstart, evl, EEW, nf and the VCU tag mean
+exactly what they mean at the VCU's ports. For a segment access the element
+is the segment index.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Meaning
+   * - ``VA_W``
+     - 64
+     - Virtual address bits; pages are numbered by bits 63:12
+   * - ``PA_W``
+     - 56
+     - Physical address bits
+   * - ``PAGE_W``
+     - 12
+     - 4 KiB pages; the TLB answers superpages at this granularity
+   * - ``BLOCK_BYTES``
+     - 32
+     - One access lies inside one aligned 32-byte block
+   * - ``NUM_RECORDS``
+     - 8
+     - Instruction records (queued, walking or draining)
+   * - ``NUM_LOOKUPS``
+     - 8
+     - Lookup slots, which are also the TLB request IDs
+   * - ``PIECE_DEPTH``
+     - 16
+     - Pieces held between the walk and the memory port
+   * - ``XLATE_PORTS``
+     - 2
+     - Translation reports a cycle, as in ``avc_pkg``
+   * - ``KILL_DRAIN``
+     - 4
+     - The VCU's drain window, as in ``avc_pkg``
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_test_en``
+     - in
+     - 1
+     - Opens every clock gate for scan; low in function
+   * - ``i_instr_valid``
+     - in
+     - 1
+     - Memory instruction presented
+   * - ``i_instr``
+     - in
+     - ``mau_instr_t``
+     - Tag, shape, base and stride of the instruction
+   * - ``o_instr_ready``
+     - out
+     - 1
+     - Instruction taken in this cycle when valid is high
+   * - ``i_opnd_valid``
+     - in
+     - 1
+     - Mask or index beat presented
+   * - ``i_opnd``
+     - in
+     - ``mau_operand_t``
+     - VCU tag and 256 data bits
+   * - ``o_opnd_ready``
+     - out
+     - 1
+     - Beat taken in this cycle when valid is high
+   * - ``o_tlb_req_valid``
+     - out
+     - 1
+     - Page lookup request
+   * - ``o_tlb_req``
+     - out
+     - ``tlb_req_t``
+     - Lookup ID, virtual page number, load or store
+   * - ``i_tlb_req_ready``
+     - in
+     - 1
+     - The TLB takes the request in this cycle
+   * - ``i_tlb_rsp_valid``
+     - in
+     - 1
+     - Lookup answer
+   * - ``i_tlb_rsp``
+     - in
+     - ``tlb_rsp_t``
+     - Lookup ID, physical page number, fault and access-fault flags
+   * - ``o_xlate_valid``
+     - out
+     - ``[XLATE_PORTS]``
+     - Translation report, to the VCU's ``i_xlate_valid``
+   * - ``o_xlate``
+     - out
+     - ``xlate_t [XLATE_PORTS]``
+     - Cleared range, or one faulting element with cause and tval
+   * - ``i_kill_valid``, ``i_kill_mask``
+     - in
+     - 1, ``[NUM_ENTRIES]``
+     - The VCU's kill broadcast
+   * - ``i_ans_event_valid``, ``i_ans_event``
+     - in
+     - 1, ``answer_t``
+     - The VCU's trap or trim event
+   * - ``i_irq_accept_valid``, ``i_irq_accept``
+     - in
+     - 1, ``irq_accept_t``
+     - The VCU's interrupt accept
+   * - ``i_rel_valid``, ``i_rel``
+     - in
+     - 1, ``release_t``
+     - The VCU's store release update
+   * - ``i_ret_valid``, ``i_ret``
+     - in
+     - 1, ``retire_t``
+     - The VCU's retire record
+   * - ``o_mem_valid``
+     - out
+     - 1
+     - Memory access presented
+   * - ``o_mem``
+     - out
+     - ``mem_access_t``
+     - Physical block, byte mask and identity of the access
+   * - ``i_mem_ready``
+     - in
+     - 1
+     - The memory side takes the access in this cycle
+   * - ``o_err_status``
+     - out
+     - ``[MAU_ERR_W]``
+     - Level: sticky protocol error bits
+
+The VCU notice inputs are driven straight from the VCU's outputs of the same
+names (``o_kill_valid``, ``o_ans_event``, ``o_irq_accept``, ``o_rel``,
+``o_ret``), in the cycle in which the VCU drives them.
+
+Instructions
+~~~~~~~~~~~~
+
+The instruction source presents every memory instruction that the VCU
+dispatches, in program order, one a cycle, no earlier than the cycle after its
+VCU dispatch. A transfer takes place in a cycle in which ``i_instr_valid`` and
+``o_instr_ready`` are both high. ``i_instr_valid`` and ``i_instr`` stay stable
+until the transfer, with one exception: from the cycle after a kill broadcast
+the source presents no instruction whose tag the broadcast named, so such an
+instruction is withdrawn. ``o_instr_ready`` depends on neither
+``i_instr_valid`` nor ``i_instr``. It is high when the block is not in reset
+and a record was free at the start of the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``mau_instr_t``
+     - Meaning
+   * - ``tag``
+     - VCU tag given at dispatch
+   * - ``store``
+     - Store when high, load when low
+   * - ``mem_mode``
+     - ``MEM_UNIT``, ``MEM_STRIDED``, ``MEM_INDEXED``, ``MEM_FOF``,
+       ``MEM_WHOLE`` or ``MEM_MASK``
+   * - ``nf_m1``
+     - Fields minus one of a segment access, else 0
+   * - ``eew``
+     - Data EEW (``EEW_8`` for mask accesses)
+   * - ``idx_eew``
+     - Index EEW; read only for indexed accesses
+   * - ``evl``
+     - Effective length, as the VCU computes it
+   * - ``vstart``
+     - vstart at dispatch
+   * - ``masked``
+     - The instruction reads ``v0`` as its mask
+   * - ``base``
+     - rs1
+   * - ``stride``
+     - rs2 in bytes, two's complement; read only for strided accesses
+
+Every transfer is taken, and one of three things then happens to the
+instruction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, checked in this order
+     - Outcome
+   * - The tag is named by a kill broadcast in the transfer cycle or earlier
+       in the current drain window
+     - Dropped silently. The VCU dispatches nothing in its drain window, so
+       the instruction must be the killed one.
+   * - The fields are inconsistent (see below)
+     - Dropped, ``MERR_INSTR_FIELDS`` is set and an assertion fires
+   * - vstart >= evl
+     - Dropped silently. It has no elements, and the VCU may already have
+       retired it.
+   * - Anything else
+     - Becomes a record in the transfer cycle
+
+The current drain window of a broadcast in cycle b is the cycles b to
+b + ``KILL_DRAIN`` - 1. A broadcast inside an open window starts it again, and
+every tag named since the window opened stays killed until it closes.
+
+The fields are inconsistent when any of these holds, with ``E = 32 >> eew``
+and ``Ei = 32 >> idx_eew`` the elements of one 256-bit register:
+
+- ``mem_mode`` is not one of the six modes,
+- evl is above 256,
+- ``nf * ceil(evl / E)`` is above 8,
+- an indexed access has ``ceil(evl / Ei)`` above 8,
+- a whole-register or mask access has ``nf_m1`` not 0 or ``masked`` high,
+- a mask access has ``eew`` other than ``EEW_8``.
+
+Addresses
+~~~~~~~~~
+
+With ``w`` the EEW in bytes, ``n = nf_m1 + 1`` and field ``k``, the virtual
+address of field ``k`` of element ``i`` is, modulo 2^64:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Address
+   * - Unit-stride, fault-only-first
+     - ``base + i*n*w + k*w``
+   * - Whole-register, mask
+     - ``base + i*w``
+   * - Strided
+     - ``base + i*stride + k*w``
+   * - Indexed
+     - ``base + index[i] + k*w``, with ``index[i]`` zero-extended from
+       ``idx_eew`` bits
+
+An element occupies its ``n*w`` bytes (``w`` bytes without segments). It is
+active when ``masked`` is low or its mask bit is set. Only active elements in
+``[vstart, evl)`` are translated and accessed.
+
+The address of element vstart is computed once per instruction, before its
+walk, by a pipelined multiply. An instruction with vstart = 0, and every
+indexed instruction, starts from ``base`` at no cost. Any other instruction
+with vstart > 0 reaches its walk 2 cycles later than it would with vstart = 0.
+No divide is used.
+
+Pieces
+~~~~~~
+
+The block walks one instruction at a time, in program order, and cuts its
+bytes into pieces. A piece is at most one memory access and lies inside one
+aligned 32-byte block, so inside one page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Pieces
+   * - Unit-stride, fault-only-first, whole-register and mask, with or
+       without segments
+     - The bytes from the address of element vstart, field 0, up to the end
+       of element evl - 1, cut at every 32-byte boundary
+   * - Strided and indexed without segments
+     - One element each
+   * - Strided and indexed segment accesses
+     - The ``n*w`` bytes of one segment, cut at every 32-byte boundary, so
+       one to three pieces a segment
+
+Pieces are in element order, which for a negative stride is descending
+address order. The bytes of a piece are its active bytes: bytes of masked-off
+elements are left out, and a piece with no active byte needs no lookup and
+issues no access.
+
+An active element whose address (field 0) is not a multiple of ``w`` is
+misaligned. It faults with cause 4 (load) or 6 (store) and tval equal to its
+address, and it needs no lookup and makes no access. Every other active
+element needs the translation of each page that holds one of its bytes.
+
+Once the block knows a fault of an instruction, misaligned or from the TLB,
+it walks no further piece of it.
+
+Operands
+~~~~~~~~
+
+A record with elements (vstart < evl) owes beats on the operand port, in this
+order:
+
+1. one mask beat when ``masked`` is high, in which bit ``i`` belongs to
+   element ``i``,
+2. for an indexed access, the index register groups ``g`` from
+   ``vstart / Ei`` to ``(evl - 1) / Ei`` in ascending order, where group
+   ``g`` holds ``index[i]`` for ``i`` in ``[g*Ei, (g+1)*Ei)`` at bits
+   ``(i mod Ei)*8*2^idx_eew`` upwards.
+
+Other records owe nothing. The operand source sends the beats of records in
+their program order, never before the cycle after the instruction's transfer,
+and every beat of every instruction that becomes a record, also after the
+instruction has faulted, trapped, been trimmed or stopped, or retired. It
+sends none for an instruction without elements and none for a killed tag from
+the cycle after the broadcast. ``i_opnd_valid`` and ``i_opnd`` stay stable
+until the transfer, except that a beat of a killed tag is withdrawn.
+
+The block holds two mask beats and two index beats. ``o_opnd_ready`` depends
+on neither ``i_opnd_valid`` nor ``i_opnd``. It is low in reset and while the
+oldest record that owes a beat needs a buffer that is full. Each beat that is
+taken is classified, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Its tag is the tag of the oldest record that owes a beat, and that
+       record is not killed in this cycle
+     - The record's next beat. It is kept, or discarded when the record's
+       walk has ended, it is stopped or it is killed.
+   * - Its tag was killed in this cycle's broadcast or earlier in the current
+       drain window
+     - Dropped silently
+   * - Anything else
+     - Dropped, ``MERR_OPERAND`` is set and an assertion fires
+
+The oldest owing record is matched first, because a trapped instruction that
+has retired can still owe beats while its tag belongs to a new instruction.
+Index elements are zero-extended to 64 bits at every index EEW. A killed
+record owes nothing from its broadcast cycle on, so no part of the block ever
+waits for the beats of a killed instruction.
+
+TLB port
+~~~~~~~~
+
+``o_tlb_req_valid`` and ``i_tlb_req_ready`` form an ordinary valid/ready
+handshake, and ready may depend on valid. A presented request stays stable
+until it is taken. The TLB answers every request exactly once on
+``i_tlb_rsp_valid``, one answer a cycle, in any order, no earlier than the
+cycle after it took the request. The TLB is reset with the block, so no
+answer to a request from before a reset arrives after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tlb_req_t.id``
+     - Lookup slot, 0 to ``NUM_LOOKUPS`` - 1; never reused while an answer is
+       owed
+   * - ``tlb_req_t.vpn``
+     - Virtual address bits 63:12
+   * - ``tlb_req_t.store``
+     - The lookup is for a store
+   * - ``tlb_rsp_t.id``
+     - ID of the request answered
+   * - ``tlb_rsp_t.ppn``
+     - Physical page number (physical address bits 55:12), read only when
+       ``fault`` is low
+   * - ``tlb_rsp_t.fault``
+     - The page may not be accessed
+   * - ``tlb_rsp_t.access``
+     - With ``fault``: an access fault (cause 5 or 7) when high, a page fault
+       (cause 13 or 15) when low
+
+The TLB checks permissions, PMP and PMA for the whole 4 KiB page. The
+platform's PMP and PMA granularity must be 4 KiB (PMP G = 10), so that one
+answer holds for every byte of the page.
+
+A lookup slot holds one page of one instruction. A piece whose page matches a
+slot of its own instruction uses that slot, pending or answered. Any other
+piece takes a free slot and sends one request. Slots are never shared across
+instructions. A slot is freed once its answer has arrived and no held piece
+uses it, and a slot of a killed instruction stays taken until its answer
+arrives. The walk waits while no slot is free. One instruction can therefore
+send several requests for one page, but never two while the first is owed.
+
+An answer whose ID has no owed request is dropped, sets ``MERR_TLB_ID`` and
+fires an assertion.
+
+Translation reports
+~~~~~~~~~~~~~~~~~~~
+
+A piece is known once the answers of its page are in, or at once when it
+needs no lookup. Answers come back in any order, so pieces become known, and
+reports leave, in any element order.
+
+When a piece becomes known, it reports the elements that it completes: those
+whose last byte lies in it, masked-off elements counted by position. An
+element whose bytes begin in an earlier piece is reported only when all its
+pieces are known, so that it is reported once. Its outcome is:
+
+- cleared, when it is masked off or every page of its bytes answered without
+  a fault,
+- misaligned, as under "Pieces",
+- otherwise a fault whose cause comes from the lowest of its pieces, in
+  address order, whose page faulted, and whose tval is the virtual address of
+  the element's lowest byte inside that page.
+
+A segment across two pages whose upper page answers first with a fault
+therefore still reports the lower page's fault when the lower page faults
+too, with the segment's own address as tval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``xlate_t``
+     - Cleared report
+     - Fault report
+   * - ``tag``
+     - VCU tag of the record
+     - VCU tag of the record
+   * - ``fault``
+     - 0
+     - 1
+   * - ``lo``, ``hi``
+     - Every element in ``[lo, hi]`` is cleared
+     - ``lo`` is the faulting element and ``hi`` equals ``lo``
+   * - ``cause``, ``tval``
+     - 0
+     - As above
+
+Known pieces that follow one another in one instruction may be merged into
+one cleared range, and a report never names two instructions. Up to two
+reports leave a cycle, on either port and in any mix of instructions. A burst
+that is larger waits in a short queue, which holds the walk when it fills.
+
+Let f be the lowest active element in ``[vstart, evl)`` that faults. Every
+element in ``[vstart, f)`` is reported cleared exactly once, f is reported
+exactly once with its fault, and an element above f is reported at most once,
+with its own outcome. Without a fault every element in ``[vstart, evl)`` is
+reported cleared exactly once. These hold unless a cutoff below ends the
+instruction first.
+
+Memory accesses
+~~~~~~~~~~~~~~~
+
+The memory port has its own handshake. ``i_mem_ready`` is the memory side's
+acknowledge: an access transfers in a cycle in which ``o_mem_valid`` and
+``i_mem_ready`` are both high. The memory side may raise ``i_mem_ready`` only
+in a cycle in which ``o_mem_valid`` is high, and may hold it low for any time.
+``i_mem_ready`` high while ``o_mem_valid`` is low is a handshake violation: it
+is ignored, sets ``MERR_MEM_HANDSHAKE`` and fires an assertion.
+``o_mem_valid`` and ``o_mem`` stay stable until the transfer, except that an
+access is withdrawn in the cycle in which its record is killed or stopped.
+That is the only case in which ``o_mem_valid`` falls without a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``mem_access_t``
+     - Meaning
+   * - ``store``
+     - Store when high
+   * - ``paddr``
+     - Physical address of the 32-byte block, bits 4:0 zero
+   * - ``bytes``
+     - Bit ``j`` set: byte ``paddr + j`` is accessed
+   * - ``tag``
+     - VCU tag of the record
+   * - ``rec``
+     - Record index, which tells apart two records with one tag
+   * - ``elem``
+     - Lowest element with a byte in the access
+   * - ``field``
+     - Field of the lowest byte in the access
+   * - ``last``
+     - The piece that ends the walk of an instruction walked up to evl
+
+Accesses leave one a cycle, strictly in program order and, within an
+instruction, in piece order. A piece issues once it is known without a fault
+and every earlier piece of its instruction has been issued or needed no
+access. A piece that faulted is dropped with every later piece of its
+instruction. An instruction whose final piece has no active byte, or which
+stops, faults or is killed before its final piece, sends no access with
+``last`` set.
+
+- A load piece issues once known.
+- A store piece issues only when every active element in it is below its
+  record's release limit.
+- Once a record is stopped at element s, a piece that holds only elements at
+  or above s is dropped, and a piece that straddles s issues with ``bytes``
+  trimmed to the elements below s.
+- No piece of a killed record issues from its broadcast cycle on.
+
+No access therefore holds a byte of an element above the lowest fault f. A
+load may still read the bytes of f that lie in a piece before its faulting
+piece (a segment across two pages), because that piece issues as soon as it
+is known. No store byte at or above the release limit, or at or above a stop,
+is ever issued.
+
+Because issue is in order, a load never passes an older store. A younger
+load waits behind an older store until that store is released, because
+release never depends on younger instructions.
+
+The load return path applies every kill broadcast to the load accesses that
+it holds and drops their data, because load data outlives the drain window
+and its tag. Every access of a killed record was issued before the broadcast
+cycle, so the broadcast covers all of them.
+
+VCU notices
+~~~~~~~~~~~
+
+A record lives from its instruction's transfer until its walk has ended and
+its last piece, lookup and owed beat are gone. A released store can therefore
+outlive its VCU entry, and a killed record can outlive its drain window while
+a lookup answer is owed. In both cases its tag can already belong to a new
+instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Notice
+     - Applies to
+     - Effect
+   * - Retire record (``i_ret.tag``)
+     - The live record of the tag
+     - The record is retired. Its remaining store pieces still issue.
+   * - Kill broadcast (``i_kill_mask``)
+     - The live record of each named tag, after this cycle's retire record
+     - The record is dead from this cycle on. Nothing more of it is walked,
+       reported or issued, and its beats are dropped.
+   * - Trap event (``ANS_TRAP``)
+     - The live record of ``i_ans_event.tag``
+     - Stopped at ``i_ans_event.vstart``
+   * - Trim event (``ANS_TRIM``)
+     - The live record of ``i_ans_event.tag``
+     - Stopped at ``i_ans_event.vl``
+   * - Interrupt accept with ``after`` and ``idle`` low
+     - The live record of ``i_irq_accept.tag``
+     - Stopped at ``i_irq_accept.vstart``
+   * - Release update (``i_rel``)
+     - The live record of ``i_rel.tag``
+     - Release limit set to ``i_rel.limit``
+
+A record is live while it is neither retired nor dead, and at most one record
+of a tag is live at a time. A notice that finds no live record is ignored. An
+interrupt accept with ``after`` or ``idle`` high stops nothing, and answer
+events of other kinds are ignored. A record's release limit starts at its
+vstart. A stopped record walks nothing further and issues no access of an
+element at or above its stop.
+
+The cutoffs at the report port are:
+
+- nothing for a record after the cycle in which its trap or trim event, or
+  the interrupt accept that stops it, is on the notice inputs,
+- nothing for a killed record later than 2 cycles after the broadcast (the
+  VCU allows ``KILL_DRAIN``).
+
+The access port issues nothing for a killed record from the broadcast cycle
+on, and nothing that a stop excludes from the cycle after the stop notice.
+
+Errors
+~~~~~~
+
+``o_err_status`` holds one sticky bit for each kind of protocol error. A bit
+is set at most 3 cycles after the offending input and stays high until reset.
+The offending transfer is dropped, and none of these errors changes any other
+instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``MERR_TLB_ID``
+     - TLB answer whose ID has no owed request
+   * - 1
+     - ``MERR_OPERAND``
+     - Operand beat that is neither the oldest owing record's next beat nor
+       of a tag killed in the current drain window
+   * - 2
+     - ``MERR_INSTR_FIELDS``
+     - Instruction with inconsistent fields
+   * - 3
+     - ``MERR_MEM_HANDSHAKE``
+     - ``i_mem_ready`` high while ``o_mem_valid`` is low
+
+The beats of an instruction dropped for its fields set ``MERR_OPERAND`` too
+when they arrive.
+
+Reset
+~~~~~
+
+A cycle in which ``i_rst_n`` is low is a reset cycle. At its end every
+record, lookup slot, piece and buffered beat is dropped, every sticky error
+bit is low and the drain window is closed. In a reset cycle ``o_instr_ready``,
+``o_opnd_ready``, ``o_tlb_req_valid``, ``o_xlate_valid`` and ``o_mem_valid``
+are low whatever the inputs, and ``i_tlb_rsp_valid`` and ``i_mem_ready`` are
+ignored. The first cycle after reset accepts an instruction. The block has
+one reset, which the TLB shares. Inputs must obey their rules across a reset:
+no instruction, beat, answer or notice from before the reset is presented
+after it. Storage written only at intake, on walk or on an answer is not
+reset and is never read before it is written.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Figure
+   * - Unit-stride, whole-register and mask streaming, TLB hits, memory
+       ready
+     - One 32-byte access a cycle
+   * - Strided or indexed, TLB hits, memory ready
+     - One element, or one segment piece, a cycle
+   * - Instruction transfer in cycle t with vstart = 0 (TLB ready, a slot
+       free) to its first TLB request
+     - ``o_tlb_req_valid`` by t + 3
+   * - Piece on a page already answered, walked in cycle t, to its report
+     - By t + 2
+   * - TLB answer in cycle t to its reports
+     - The first two by t + 2, then two a cycle
+   * - Kill broadcast in cycle t to the last report of a killed record
+     - By t + 2
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - Retire record and kill broadcast for one tag in one cycle
+     - The retire record applies first. The kill then names the instruction
+       dispatched into the freed VCU slot, and leaves the retired record
+       alone.
+   * - Retire record for a tag and the transfer of a new instruction with
+       that tag
+     - The retire record applies to the old record. The new record is live
+       from the next cycle.
+   * - Kill broadcast naming the tag of the instruction being transferred
+     - The instruction is dropped.
+   * - Trap, trim or stopping interrupt notice, or release update, naming the
+       tag of the instruction being transferred
+     - It applies to the new record. The VCU's rules make it impossible for
+       an older record of that tag to be live.
+   * - Two stops for one record
+     - The lower one is kept. The VCU sends at most one.
+   * - Stop and release update for one record in one cycle
+     - Both apply.
+   * - Notice for a tag whose only records are retired or dead
+     - Ignored.
+   * - Kill of a record in the cycle its access is presented
+     - The access is withdrawn and never issued.
+   * - Stop of a record in the cycle its access is presented
+     - The access is withdrawn. From the next cycle it issues trimmed, or is
+       dropped when it holds no element below the stop.
+   * - Kill of a record with a lookup answer owed
+     - The slot stays taken until the answer arrives, which is then
+       consumed. The record stays allocated meanwhile but is never live.
+   * - Two pieces of one instruction on one page
+     - They share one slot and one request.
+   * - Pieces of two instructions on one page
+     - Each instruction has its own slot and request.
+   * - TLB answer and a new piece for the same pending slot in one cycle
+     - The piece joins the slot and is known with the answer.
+   * - Beat of a killed tag and the oldest owing record with that tag (a
+       retired, trapped record)
+     - The beat belongs to the owing record, because beats arrive in program
+       order.
+   * - Beat in the cycle its record is killed
+     - Dropped silently.
+   * - Beat for a record whose walk has ended or that is stopped
+     - Taken and discarded.
+   * - Two reports for one instruction in one cycle
+     - Both are sent, on the two ports, in either order.
+   * - Fault known for an instruction while a lower piece is pending
+     - The walk stops. The lower piece is still reported, and a lower fault
+       found later is reported too and wins at the VCU.
+   * - Memory-port handshake violation and an access in one cycle
+     - An ``i_mem_ready`` in a cycle without ``o_mem_valid`` transfers
+       nothing, and the next access waits for its own acknowledge.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+The top level ``avc_mau`` joins seven units, each in its own file, and holds
+the sticky error register. Every unit takes ``i_clk``, ``i_rst_n`` and
+``i_test_en``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Owns
+   * - Intake
+     - ``avc_mau_intake``
+     - Instruction handshake, field checks, the drop of killed
+       instructions, the start offset multiply
+   * - Records
+     - ``avc_mau_records``
+     - The records (tag, shape, start address, release limit, stop, dead,
+       retired, walk done), their program order, the VCU notices and the
+       drain window
+   * - Operands
+     - ``avc_mau_operand``
+     - Mask and index beats, two deep each, and the index element of the
+       walk's current element
+   * - Walk
+     - ``avc_mau_walk``
+     - The address walk, one piece a cycle, misalignment and mask checks,
+       the stop of the walk at a known fault
+   * - Translation
+     - ``avc_mau_xlate``
+     - Lookup slots, page reuse within an instruction, TLB requests and
+       answers, the known state of every piece
+   * - Reports
+     - ``avc_mau_report``
+     - The element ranges of known pieces, segments across pages, merging,
+       the two report ports and their cutoffs
+   * - Access
+     - ``avc_mau_access``
+     - The piece queue, in-order issue, store release, stop trimming and
+       kill drop
+
+Per-record vectors are indexed by record index. Signals marked "comb" are
+combinational in the cycle named. Every other output comes from registered
+state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``alloc``, ``alloc_rec``, ``alloc_record``
+     - intake
+     - records, operand
+     - Comb: the instruction becomes record ``alloc_rec`` with the
+       ``mau_record_t`` given, whose start is ``base`` for now
+   * - ``alloc_start_wait``
+     - intake
+     - records
+     - Comb: the record's start comes later from the multiply
+   * - ``start_valid``, ``start_rec``, ``start_addr``
+     - intake
+     - records
+     - The start address of a record with vstart > 0
+   * - ``free_valid``, ``free_rec``
+     - records
+     - intake
+     - A record is free, and the lowest free record
+   * - ``rec[NUM_RECORDS]``
+     - records
+     - every unit
+     - Fields written at allocation (``mau_record_t``); start is the
+       address of element vstart, field 0, or ``base`` for indexed
+       accesses
+   * - ``rec_state[NUM_RECORDS]``
+     - records
+     - every unit
+     - ``rec_state_t``: valid, dead, retired, walk done, stop, release
+       limit, and ``report_cut``, set from the cycle after a stop or a
+       kill
+   * - ``rec_older[NUM_RECORDS]``
+     - records
+     - operand
+     - Bit s of row r: record s is older than record r
+   * - ``rec_kill_now``
+     - records
+     - every unit
+     - Comb: the record is killed by this cycle's broadcast (valid, not
+       retired after this cycle's retire record, not dead, its tag named)
+   * - ``rec_stop_now``, ``rec_stop_value_now``
+     - records
+     - every unit
+     - Comb: this cycle's trap or trim event or interrupt accept stops the
+       record, at the element given
+   * - ``rec_release_now``, ``rec_release_value_now``
+     - records
+     - access
+     - Comb: this cycle's release update for the record
+   * - ``drain_killed[NUM_ENTRIES]``
+     - records
+     - intake, operand
+     - Comb: VCU tags killed by this cycle's broadcast or earlier in the
+       current drain window
+   * - ``walk_valid``, ``walk_rec``
+     - records
+     - walk, operand
+     - The oldest record whose walk has not ended, once its start address
+       is written. The walk serves only this record.
+   * - ``walk_end``, ``walk_end_rec``
+     - walk
+     - records, operand
+     - Comb: the walk of the record is over, because every piece was handed
+       to translation, or it stopped at a fault, a stop or a kill. A dead,
+       stopped or retired record at the walk is ended. A record killed or
+       stopped while it is not ``walk_rec`` is ended by the records unit.
+   * - ``xlate_rec_busy``
+     - xlate
+     - records
+     - A lookup slot is taken for the record or a piece of it is inside
+       translation
+   * - ``access_rec_busy``
+     - access
+     - records
+     - A piece of the record is in the piece queue or the report path
+   * - ``opnd_rec_busy``
+     - operand
+     - records
+     - The record owes beats or holds buffered beats
+   * - ``opnd_rec``, ``idx_req_valid``, ``idx_req_elem``
+     - walk
+     - operand
+     - Comb: the walk's record (``walk_rec``) and the element whose index
+       it needs
+   * - ``mask_valid``, ``mask``
+     - operand
+     - walk
+     - Comb: the mask beat of ``opnd_rec`` is present, bit i for element i
+   * - ``idx_valid``, ``idx_value``
+     - operand
+     - walk
+     - Comb: the index of ``idx_req_elem`` is present, zero-extended to
+       ``VA_W``
+   * - ``queue_push``, ``queue_piece``, ``queue_slot``, ``queue_ready``
+     - xlate, access
+     - access, xlate
+     - One ``piece_t`` a cycle into the piece queue; ``queue_ready`` comes
+       from the queue's registered occupancy
+   * - ``slot[NUM_LOOKUPS]``
+     - xlate
+     - report, access
+     - ``slot_state_t`` of each slot, stable while a held piece uses it
+   * - ``piece_pop``, ``pop_slot``, ``pop_lookup``
+     - access
+     - xlate
+     - A piece left the queue, and its slot's use count falls by one when
+       ``pop_lookup`` is high
+   * - error pulses
+     - intake, operand, xlate, access
+     - top
+     - ``MERR_INSTR_FIELDS``, ``MERR_OPERAND``, ``MERR_TLB_ID`` and
+       ``MERR_MEM_HANDSHAKE``, gathered into ``o_err_status``
+
+The walk waits while a mask or index that it needs is not present. The
+operand unit frees an index beat once the walk asks for an element of a
+later group, and drops every buffered beat of a record on its walk end, kill
+or stop.
+
+A record is freed at the end of a cycle in which it is valid, its walk has
+ended (registered), and ``xlate_rec_busy``, ``access_rec_busy`` and
+``opnd_rec_busy`` are all low. Whether it is live, retired or dead does not
+matter. The busy bits must cover, from the cycle after it is handed over,
+every piece that the walk handed to translation up to and including the
+cycle of ``walk_end``.
+
+``piece_t`` describes one piece. ``bytes`` holds its active bytes.
+``lookup`` says it has an active byte and is not misaligned, so it needs the
+slot ``queue_slot``. ``misaligned`` marks the misaligned fault of
+``fault_elem``, known at once. ``completes``, ``elem_lo`` and ``elem_hi``
+give the elements whose last byte lies in the piece, and ``chain`` says that
+``elem_lo`` began in an earlier piece of the same record, which must be known
+before ``elem_lo`` is reported. ``fault_elem`` and ``fault_vaddr`` are the
+lowest active element with a byte in the piece and the address of its first
+byte in the piece. ``field`` is the field of the first active byte and
+``last`` marks the final piece of a walk up to evl.
