@@ -3,3 +3,7 @@
 // Package constants serve the testbench, the register header and units that
 // read only some of them, so an unused one in a given build is expected.
 lint_off -rule UNUSEDPARAM -file "*/avc_pkg.sv"
+
+// The memory address unit's package serves every unit of the block and the register header,
+// so a unit that reads only some of its constants is expected.
+lint_off -rule UNUSEDPARAM -file "*/avc_mau_pkg.sv"
