@@ -9,7 +9,8 @@ SIM_RUN = poppy sim --threads $(SIM_THREADS) -F @FILELIST@ --top @TOP@ --seed @S
 SIM_FAIL_RE = ^(ERROR|FATAL):|\[ProcAssertFail\]|assertion failed
 
 # Check the elaborated design for latches, loops and bad drivers
-ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(ICG_CELL) --ours $(CELL_STUBS) --empty-blackboxes -F $(RTL_LIST)
+# Arguments: top and file list, which default to the VCU's
+ELAB_RUN = gatesyn lint --top $(or $(1),$(TOP)) --rules chip --no-latches --blackbox $(ICG_CELL) --ours $(CELL_STUBS) --empty-blackboxes -F $(or $(2),$(RTL_LIST))
 
 # Synthesize at the slow corner, check the reports, then compare the registers
 # behind each clock gate with the counts that the RTL declares
