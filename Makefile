@@ -9,6 +9,8 @@ TOP := avc_vcu
 CLOCK_GATE := avc_clock_gate
 ICG_CELL := ICGx1_ASAP7_75t_R
 RTL_LIST := rtl/avc_vcu.f
+MAU_TOP := avc_mau
+MAU_RTL_LIST := rtl/avc_mau.f
 BUILD := build
 JOBS ?= $(shell nproc)
 TESTS ?=
@@ -23,8 +25,9 @@ CELL_STUBS := $(BUILD)/cells/$(ICG_CELL).v
 include tools/tools.mk
 include $(wildcard syn/syn.mk syn/pnr.mk model/model.mk dv/replay.mk formal/formal.mk)
 
-VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/lint_waivers.vlt)
-SLANG_LINT = slang --top $(TOP) -Wextra -Werror
+# Arguments: top
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(1) $(wildcard rtl/lint_waivers.vlt)
+SLANG_LINT = slang --top $(1) -Wextra -Werror
 
 # Coverage runs every listed test in Verilator from a random start state
 # The translation tracker bench is built at -O0. Verilator turns its stimulus into one C++
@@ -45,8 +48,8 @@ export SIM_BUILD SIM_RUN SIM_FAIL_RE JOBS
 
 help:
 	@echo "make tools     check that every tool is on PATH"
-	@echo "make lint      Verilator -Wall and slang on the simulation and synthesis builds"
-	@echo "make elab      elaboration check for latches, loops, undriven and multiply driven nets"
+	@echo "make lint      Verilator -Wall and slang on the simulation and synthesis builds of both blocks"
+	@echo "make elab      elaboration check of both blocks for latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test in dv/tests.list (TESTS=top:test selects)"
 	@echo "make coverage  line, branch and cover-point coverage in Verilator"
 	@echo "make formal    SymbiYosys proofs on the reduced build"
@@ -77,18 +80,26 @@ $(CELL_STUBS): $(ASAP7_SEQ_MODELS)
 	grep -q '^module $(ICG_CELL)' $@
 
 lint: $(CELL_STUBS)
-	@echo "lint: simulation build"
-	$(VERILATOR_LINT) -F $(RTL_LIST)
-	$(SLANG_LINT) -F $(RTL_LIST)
-	@echo "lint: synthesis build"
-	$(VERILATOR_LINT) -DSYNTHESIS -F $(RTL_LIST) $(CELL_STUBS)
-	$(SLANG_LINT) -DSYNTHESIS -F $(RTL_LIST) $(CELL_STUBS)
+	@echo "lint: $(TOP) simulation build"
+	$(call VERILATOR_LINT,$(TOP)) -F $(RTL_LIST)
+	$(call SLANG_LINT,$(TOP)) -F $(RTL_LIST)
+	@echo "lint: $(TOP) synthesis build"
+	$(call VERILATOR_LINT,$(TOP)) -DSYNTHESIS -F $(RTL_LIST) $(CELL_STUBS)
+	$(call SLANG_LINT,$(TOP)) -DSYNTHESIS -F $(RTL_LIST) $(CELL_STUBS)
+	@echo "lint: $(MAU_TOP) simulation build"
+	$(call VERILATOR_LINT,$(MAU_TOP)) -F $(MAU_RTL_LIST)
+	$(call SLANG_LINT,$(MAU_TOP)) -F $(MAU_RTL_LIST)
+	@echo "lint: $(MAU_TOP) synthesis build"
+	$(call VERILATOR_LINT,$(MAU_TOP)) -DSYNTHESIS -F $(MAU_RTL_LIST) $(CELL_STUBS)
+	$(call SLANG_LINT,$(MAU_TOP)) -DSYNTHESIS -F $(MAU_RTL_LIST) $(CELL_STUBS)
 	@echo "lint: clean"
 
 elab: $(CELL_STUBS)
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP) with the clock-gate cell $(ICG_CELL) as a black box"
-	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
+	$(call ELAB_RUN,$(TOP),$(RTL_LIST)) 2>&1 | tee $(BUILD)/elab/elab.log
+	@echo "elab: $(MAU_TOP) with the clock-gate cell $(ICG_CELL) as a black box"
+	$(call ELAB_RUN,$(MAU_TOP),$(MAU_RTL_LIST)) 2>&1 | tee $(BUILD)/elab/elab_mau.log
 	@echo "elab: clean"
 
 test:
