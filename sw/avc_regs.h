@@ -66,4 +66,11 @@
 #define AVC_ERR_SEGMENT_RANGE  8u
 #define AVC_ERR_WIDTH          9u
 
+/* Memory address unit error status bit positions */
+#define AVC_MAU_ERR_TLB_ID        0u
+#define AVC_MAU_ERR_OPERAND       1u
+#define AVC_MAU_ERR_INSTR_FIELDS  2u
+#define AVC_MAU_ERR_MEM_HANDSHAKE 3u
+#define AVC_MAU_ERR_WIDTH         4u
+
 #endif /* AVC_REGS_H */
