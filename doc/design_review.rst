@@ -260,3 +260,83 @@ release and stand in the README's known issues.
      - The level is held until the accept, and a request under way ends in
        an accept even if the level falls early.
      - ``irq_empty_table``
+
+Memory address unit review
+--------------------------
+
+The plan of the memory address unit was read, with the requirements, the
+VCU's plan and its interface specification, by a reviewer who had no part in
+it. Each finding below was shown with a concrete case, and the plan was
+changed before the RTL was written. The tests are part of the unit's own
+testbench and are named here ahead of it. None of them has run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Load K (tag 5) waits at a full intake and a flush kills it. After the
+       drain window tag 5 goes to load N, and the intake then takes K, which
+       clears N's elements and hides N's fault.
+     - High
+     - The instruction and operand sources drop killed tags from the cycle
+       after the broadcast, and the intake drops an instruction whose tag is
+       killed in the transfer cycle or in the open drain window.
+     - ``mau_m1_flush_full_intake``
+   * - M2
+     - Killed load L (tag 5) keeps its record while a TLB answer is owed,
+       and tag 5 goes to store S. A release for tag 5 lands on L's dead
+       record, S never issues and the in-order queue hangs.
+     - High
+     - Every notice applies to the one record of its tag that is neither
+       retired nor dead, which an assertion checks, and a retire record
+       applies before a kill in the same cycle.
+     - ``mau_m2_kill_owed_lookup``
+   * - M3
+     - vlseg4e32 at 0x1FF8 spans two pages. The upper page answers first
+       with an access fault and the lower one later with a page fault, and
+       segment 0 was reported with cause 5 and tval 0x2000 instead of cause
+       13 and tval 0x1FF8.
+     - High
+     - A segment that starts in an earlier piece is reported only when all
+       its pieces are known, with the cause and tval of its lowest faulting
+       piece in address order.
+     - ``mau_m3_segment_pages``
+   * - M4
+     - A PMP boundary at 0x8000_1FC0 inside a page. One answer per page
+       either traps vle32ff at 0x8000_1F80 at element 0 or loads elements 16
+       to 31 from denied addresses.
+     - High
+     - The platform's PMP and PMA granularity must be 4 KiB (G = 10), so the
+       TLB answers for the whole page.
+     - ``mau_m4_pmp_pages``
+   * - M5
+     - Load K (tag 5) issues an access and is then killed, and tag 5 goes to
+       load N. K's data returns about 20 cycles later under tag 5 and is
+       written into N's register.
+     - High
+     - The access carries its record index, nothing issues for a killed
+       record from the broadcast cycle on, and the load return path applies
+       the broadcast to its accesses in flight.
+     - ``mau_m5_kill_load_in_flight``
+   * - M6
+     - A response completes eight gathered elements that alternate with
+       another page, so they cannot merge and the last report leaves at
+       t + 5, not by t + 2.
+     - Medium
+     - The figure is the first two reports by t + 2 and two a cycle after.
+     - ``mau_m6_gather_latency``
+   * - M7
+     - Beats of a killed indexed instruction still arrive in the drain
+       window and set a false error or hang an operand unit that waits for
+       them, and a walk stopped at a fault leaves its beats behind.
+     - Medium
+     - Beats of a tag killed in the open window are dropped silently, no
+       unit waits for a killed record's beats, and beats of a stopped walk
+       are taken and discarded.
+     - ``mau_m7_kill_mid_beats``
