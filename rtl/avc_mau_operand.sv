@@ -238,11 +238,11 @@ module avc_mau_operand
   assign beat_64 = index_beat;
 
   always_comb begin
-    unique case (walk_idx_eew)
+    case (walk_idx_eew)
       EEW_8: o_idx_value = VA_W'(beat_8[i_idx_req_elem[REG_ELEMS_LOG2-1:0]]);
       EEW_16: o_idx_value = VA_W'(beat_16[i_idx_req_elem[REG_ELEMS_LOG2-2:0]]);
       EEW_32: o_idx_value = VA_W'(beat_32[i_idx_req_elem[REG_ELEMS_LOG2-3:0]]);
-      EEW_64: o_idx_value = beat_64[i_idx_req_elem[REG_ELEMS_LOG2-4:0]];
+      default: o_idx_value = beat_64[i_idx_req_elem[REG_ELEMS_LOG2-4:0]];
     endcase
   end
 
