@@ -1971,15 +1971,18 @@ state.
      - every unit
      - Comb: the record is killed by this cycle's broadcast (valid, not
        retired after this cycle's retire record, not dead, its tag named)
-   * - ``rec_stop_now``, ``rec_stop_value_now``
+   * - ``rec_stop_now``
      - records
      - every unit
      - Comb: this cycle's trap or trim event or interrupt accept stops the
-       record, at the element given
-   * - ``rec_release_now``, ``rec_release_value_now``
+       record
+   * - ``rec_stop_value_now``, ``rec_release_now``,
+       ``rec_release_value_now``
      - records
-     - access
-     - Comb: this cycle's release update for the record
+     - none
+     - Comb: the stop element and this cycle's release update. No unit
+       reads them, because every unit uses the registered values from the
+       next cycle on.
    * - ``drain_killed[NUM_ENTRIES]``
      - records
      - intake, operand
@@ -2024,6 +2027,18 @@ state.
      - walk
      - Comb: the index of ``idx_req_elem`` is present, zero-extended to
        ``VA_W``
+   * - ``walk_start``, ``walk_start_rec``
+     - walk
+     - xlate
+     - Comb: the walk takes up the record
+   * - ``piece_valid``, ``piece``, ``piece_ready``
+     - walk, xlate
+     - xlate, walk
+     - One ``piece_t`` a cycle from the walk into translation
+   * - ``rec_fault_known``
+     - xlate
+     - walk
+     - A fault of the record is known, so the walk stops
    * - ``queue_push``, ``queue_piece``, ``queue_slot``, ``queue_ready``
      - xlate, access
      - access, xlate
@@ -2035,9 +2050,19 @@ state.
      - ``slot_state_t`` of each slot, stable while a held piece uses it
    * - ``piece_pop``, ``pop_slot``, ``pop_lookup``
      - access
-     - xlate
+     - xlate, report
      - A piece left the queue, and its slot's use count falls by one when
        ``pop_lookup`` is high
+   * - ``entry_valid``, ``entry_piece``, ``entry_slot``, ``queue_head``,
+       ``queue_pushed``, ``push_index``
+     - access
+     - report
+     - The piece queue as the report unit reads it: each entry, the oldest
+       entry, and the entry written in this cycle
+   * - ``report_owed``
+     - report
+     - access
+     - The entry's report has not left yet, so the entry stays in the queue
    * - error pulses
      - intake, operand, xlate, access
      - top
