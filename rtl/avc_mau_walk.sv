@@ -1,0 +1,646 @@
+// Memory address walk
+
+module avc_mau_walk
+  import avc_pkg::*;
+  import avc_mau_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    // Records
+    // verilator lint_off UNUSEDSIGNAL
+    // The walk reads the shape and addresses of a record, not its tag or index width.
+    input mau_record_t i_rec[NUM_RECORDS],
+    // Only the dead, retired, walk-done and stop bits are read.
+    input rec_state_t i_rec_state[NUM_RECORDS],
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_RECORDS-1:0] i_rec_kill_now,
+    input logic [NUM_RECORDS-1:0] i_rec_stop_now,
+    input logic i_walk_valid,
+    input rec_idx_t i_walk_rec,
+    output logic o_walk_start,
+    output rec_idx_t o_walk_start_rec,
+    output logic o_walk_end,
+    output rec_idx_t o_walk_end_rec,
+
+    // Mask and index elements
+    output rec_idx_t o_opnd_rec,
+    output logic o_idx_req_valid,
+    output logic [ELEM_W-1:0] o_idx_req_elem,
+    input logic i_mask_valid,
+    input logic [VLEN-1:0] i_mask,
+    input logic i_idx_valid,
+    input vaddr_t i_idx_value,
+
+    // Pieces to translation
+    output logic o_piece_valid,
+    output piece_t o_piece,
+    input logic i_piece_ready,
+    input logic [NUM_RECORDS-1:0] i_rec_fault_known
+);
+
+  // A contiguous access holds at most eight registers of bytes, and its byte
+  // vectors are kept one block longer so that any start offset fits.
+  localparam int BYTES_MAX = VLEN;
+  localparam int WORDS = BYTES_MAX / BLOCK_BYTES + 1;
+  localparam int ALIGNED_W = WORDS * BLOCK_BYTES;
+  localparam int OFFSET_W = $clog2(BYTES_MAX + 1);
+  localparam int WORD_W = $clog2(WORDS);
+  localparam int SPAN_W = BLOCK_W + 1;
+  localparam int SEG_W = $clog2(BLOCK_BYTES * 2 + 1);
+  localparam int PRODUCT_W = VL_W + FIELD_W + 4;
+
+  typedef logic [BLOCK_BYTES-1:0] block_bits_t;
+  typedef logic [BLOCK_BYTES:0] block_edge_t;
+
+  // Expand an element mask to the bytes of a contiguous access
+  // Each byte offset maps to a fixed element for each shape, so the loops
+  // divide only constants.
+  function automatic logic [BYTES_MAX-1:0] byte_mask(
+      logic [VLEN-1:0] mask, logic [FIELD_W-1:0] shape_nf_m1, eew_e shape_eew);
+    logic [BYTES_MAX-1:0] slots;
+    logic [BYTES_MAX-1:0] bytes;
+    slots = '0;
+    for (int fields = 1; fields <= 2 ** FIELD_W; fields++) begin
+      if (shape_nf_m1 == FIELD_W'(fields - 1)) begin
+        for (int slot = 0; slot < BYTES_MAX; slot++) slots[slot] = mask[slot/fields];
+      end
+    end
+    bytes = '0;
+    for (int width = 0; width < 4; width++) begin
+      if (shape_eew == eew_e'(width)) begin
+        for (int b = 0; b < BYTES_MAX; b++) bytes[b] = slots[b>>width];
+      end
+    end
+    return bytes;
+  endfunction
+
+  // Mark the byte offsets at which a segment begins
+  function automatic logic [BYTES_MAX:0] segment_starts(logic [FIELD_W-1:0] shape_nf_m1,
+                                                        eew_e shape_eew);
+    logic [BYTES_MAX:0] starts;
+    starts = '0;
+    for (int fields = 1; fields <= 2 ** FIELD_W; fields++) begin
+      for (int width = 0; width < 4; width++) begin
+        if (shape_nf_m1 == FIELD_W'(fields - 1) && shape_eew == eew_e'(width)) begin
+          for (int b = 0; b <= BYTES_MAX; b++) starts[b] = (b % (fields << width)) == 0;
+        end
+      end
+    end
+    return starts;
+  endfunction
+
+  // Count the set bits of a block edge vector
+  function automatic logic [SPAN_W-1:0] count_ones(block_edge_t bits);
+    logic [SPAN_W-1:0] total;
+    total = '0;
+    for (int k = 0; k <= BLOCK_BYTES; k++) total = total + SPAN_W'(bits[k]);
+    return total;
+  endfunction
+
+  // Find the lowest set bit
+  function automatic logic [BLOCK_W-1:0] lowest_set(block_bits_t bits);
+    logic [BLOCK_W-1:0] index;
+    index = '0;
+    for (int k = BLOCK_BYTES - 1; k >= 0; k--) begin
+      if (bits[k]) index = BLOCK_W'(k);
+    end
+    return index;
+  endfunction
+
+  // Select record
+  logic busy_r;
+  rec_idx_t rec_r;
+  rec_idx_t rec_sel;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag, the index width and the release and report fields belong to other units.
+  mau_record_t record;
+  rec_state_t state;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign rec_sel = busy_r ? rec_r : i_walk_rec;
+  assign record  = i_rec[rec_sel];
+  assign state   = i_rec_state[rec_sel];
+
+  // Decode shape
+  // Whole-register and mask accesses are walked as one field, and mask
+  // accesses always move bytes.
+  logic contiguous;
+  logic indexed;
+  logic [FIELD_W-1:0] nf_m1;
+  eew_e eew;
+  logic [SEG_W-1:0] seg_bytes;
+  logic [2:0] elem_low_mask;
+  logic [VL_W-1:0] vstart_wide;
+
+  always_comb begin
+    contiguous = (record.mem_mode == MEM_UNIT) || (record.mem_mode == MEM_FOF)
+        || (record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK);
+    indexed = record.mem_mode == MEM_INDEXED;
+    nf_m1 = ((record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK)) ? '0 : record.nf_m1;
+    eew = (record.mem_mode == MEM_MASK) ? EEW_8 : record.eew;
+    seg_bytes = SEG_W'({1'b0, nf_m1} + 4'd1) << eew;
+    elem_low_mask = 3'((4'd1 << eew) - 4'd1);
+    vstart_wide = VL_W'(record.vstart);
+  end
+
+  // Check the record's cutoffs
+  logic abort;
+
+  assign abort = state.dead || state.retired || state.stop_valid || i_rec_kill_now[rec_sel]
+      || i_rec_stop_now[rec_sel];
+
+  // Start a walk
+  // A record whose walk ended in the previous cycle is not started again,
+  // because its walk-done bit lands only in this cycle.
+  logic ended_r;
+  rec_idx_t ended_rec_r;
+  logic start;
+  logic start_end;
+  logic start_walk;
+
+  assign start = i_rst_n && !busy_r && i_walk_valid && !state.walk_done
+      && !(ended_r && (ended_rec_r == i_walk_rec));
+  assign start_end = start && (abort || (vstart_wide >= record.evl));
+  assign start_walk = start && !start_end;
+
+  // Cursor
+  logic cur_valid_r;
+  vaddr_t cur_addr_r;
+  logic [ELEM_W-1:0] cur_elem_r;
+  logic [FIELD_W-1:0] cur_field_r;
+  logic [OFFSET_W-1:0] rem_r;
+  logic [WORD_W-1:0] word_r;
+  logic misaligned_r;
+  logic [SEG_W-1:0] seg_off_r;
+  logic cur_active_r;
+  logic [ALIGNED_W-1:0] act_r;
+  logic [ALIGNED_W:0] seg_r;
+
+  logic mask_ok;
+
+  assign mask_ok = !record.masked || i_mask_valid;
+
+  // Form a contiguous piece
+  logic [BLOCK_W-1:0] offset;
+  logic [SPAN_W-1:0] space;
+  block_bits_t act_word;
+  block_edge_t seg_word;
+  logic c_last;
+  logic [SPAN_W-1:0] c_end;
+  block_bits_t c_range;
+  block_bits_t c_bytes;
+  logic c_any;
+  block_edge_t c_cross;
+  logic [SPAN_W-1:0] c_count;
+  logic [BLOCK_W-1:0] c_first;
+  block_edge_t c_before;
+  logic [ELEM_W-1:0] c_fault_elem;
+  logic c_chain;
+
+  assign offset = cur_addr_r[BLOCK_W-1:0];
+  assign space  = SPAN_W'(BLOCK_BYTES) - SPAN_W'(offset);
+
+  always_comb begin
+    act_word = '1;
+    seg_word = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      if (word_r == WORD_W'(w)) begin
+        if (record.masked) act_word = act_r[w*BLOCK_BYTES+:BLOCK_BYTES];
+        seg_word = seg_r[w*BLOCK_BYTES+:BLOCK_BYTES+1];
+      end
+    end
+  end
+
+  assign c_last = rem_r <= OFFSET_W'(space);
+  assign c_end  = c_last ? SPAN_W'(offset) + SPAN_W'(rem_r) : SPAN_W'(BLOCK_BYTES);
+
+  always_comb begin
+    for (int k = 0; k < BLOCK_BYTES; k++) begin
+      c_range[k] = (k >= int'(offset)) && (k < int'(c_end));
+    end
+    c_bytes = act_word & c_range;
+    c_any   = |c_bytes;
+    c_first = lowest_set(c_bytes);
+    for (int k = 0; k <= BLOCK_BYTES; k++) begin
+      c_cross[k]  = seg_word[k] && (k > int'(offset)) && (k <= int'(c_end));
+      c_before[k] = seg_word[k] && (k > int'(offset)) && (k <= int'(c_first));
+    end
+    c_count = count_ones(c_cross);
+    c_fault_elem = cur_elem_r + ELEM_W'(count_ones(c_before));
+    c_chain = !seg_word[{1'b0, offset}];
+  end
+
+  // Find the field at the next block
+  logic [FIELD_W-1:0] c_next_field;
+
+  always_comb begin
+    logic found;
+    logic [SPAN_W-1:0] top;
+    found = 1'b0;
+    top   = '0;
+    for (int k = 1; k <= BLOCK_BYTES; k++) begin
+      if (seg_word[k] && (k > int'(offset))) begin
+        found = 1'b1;
+        top   = SPAN_W'(k);
+      end
+    end
+    if (found) c_next_field = FIELD_W'((SPAN_W'(BLOCK_BYTES) - top) >> eew);
+    else c_next_field = cur_field_r + FIELD_W'(space >> eew);
+  end
+
+  // Form a strided or indexed piece
+  logic [SEG_W-1:0] seg_rem;
+  logic e_fits;
+  logic [SPAN_W-1:0] e_len;
+  logic e_misaligned;
+  logic e_access;
+  logic e_seg_last;
+  block_bits_t e_bytes;
+
+  always_comb begin
+    seg_rem = seg_bytes - seg_off_r;
+    e_fits = seg_rem <= SEG_W'(space);
+    e_len = e_fits ? SPAN_W'(seg_rem) : space;
+    e_misaligned = (seg_off_r == '0) && ((cur_addr_r[2:0] & elem_low_mask) != '0);
+    e_access = cur_active_r && !e_misaligned;
+    e_seg_last = !e_access || e_fits;
+    for (int k = 0; k < BLOCK_BYTES; k++) begin
+      e_bytes[k] = e_access && (k >= int'(offset)) && (k < int'(offset) + int'(e_len));
+    end
+  end
+
+  // Assemble the piece
+  piece_t piece;
+  logic   piece_chain;
+  logic   piece_continues;
+  logic   last_elem;
+
+  assign last_elem = VL_W'(cur_elem_r) == record.evl - VL_W'(1);
+
+  always_comb begin
+    piece = '0;
+    piece.rec = rec_r;
+    piece.store = record.store;
+    piece.block = cur_addr_r[VA_W-1:BLOCK_W];
+    if (contiguous) begin
+      piece.misaligned = misaligned_r && c_any;
+      piece.bytes = piece.misaligned ? '0 : c_bytes;
+      piece.lookup = c_any && !piece.misaligned;
+      piece.fault_elem = c_fault_elem;
+      piece.fault_vaddr = {cur_addr_r[VA_W-1:BLOCK_W], c_first};
+      piece.field = act_word[offset] ? cur_field_r : '0;
+      piece.elem_lo = cur_elem_r;
+      piece.chain = c_chain;
+      if (piece.misaligned) begin
+        piece.completes = 1'b1;
+        piece.elem_hi = c_fault_elem;
+        piece.last = 1'b1;
+      end else begin
+        piece.completes = c_count != '0;
+        piece.elem_hi = cur_elem_r + ELEM_W'(c_count) - ELEM_W'(1);
+        piece.last = c_last;
+      end
+    end else begin
+      piece.misaligned = cur_active_r && e_misaligned;
+      piece.bytes = e_bytes;
+      piece.lookup = e_access;
+      piece.fault_elem = cur_elem_r;
+      piece.fault_vaddr = cur_addr_r;
+      piece.field = FIELD_W'(seg_off_r >> eew);
+      piece.elem_lo = cur_elem_r;
+      piece.elem_hi = cur_elem_r;
+      piece.chain = seg_off_r != '0;
+      piece.completes = e_seg_last;
+      piece.last = piece.misaligned || (e_seg_last && last_elem);
+    end
+  end
+
+  assign piece_chain = contiguous ? c_chain : (seg_off_r != '0);
+  assign piece_continues = contiguous ? !c_last : !e_seg_last;
+
+  // Stop at a known fault
+  // A known fault ends the walk only where no element is left half walked,
+  // so every element with a byte in a piece has all of its pieces.
+  logic fault_stop;
+
+  assign fault_stop = busy_r && i_rec_fault_known[rec_r] && (!cur_valid_r || !piece_chain);
+
+  // Hand the piece over
+  logic accept;
+
+  assign o_piece_valid = busy_r && cur_valid_r && !abort && !fault_stop;
+  assign o_piece = piece;
+  assign accept = o_piece_valid && i_piece_ready;
+
+  // End the walk
+  logic walk_end;
+
+  assign walk_end = start_end || (busy_r && (abort || fault_stop || (accept && piece.last)));
+  assign o_walk_end = walk_end;
+  assign o_walk_end_rec = rec_sel;
+  assign o_walk_start = start_walk;
+  assign o_walk_start_rec = i_walk_rec;
+
+  // Size a contiguous access
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the assertions read the bits above a legal access size.
+  logic [PRODUCT_W-1:0] start_product;
+  logic [PRODUCT_W-1:0] total_product;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ OFFSET_W-1:0] prep_offset_r;
+  logic [ OFFSET_W-1:0] first_offset;
+  logic [ OFFSET_W-1:0] total_bytes;
+
+  always_comb begin
+    start_product = (PRODUCT_W'(vstart_wide) * PRODUCT_W'({1'b0, nf_m1} + 4'd1)) << eew;
+    total_product = (PRODUCT_W'(record.evl) * PRODUCT_W'({1'b0, nf_m1} + 4'd1)) << eew;
+    total_bytes   = OFFSET_W'(total_product);
+    first_offset  = start_walk ? '0 : prep_offset_r;
+  end
+
+  // Load the first contiguous piece
+  // A nonzero vstart spends one cycle on its byte offset first.
+  logic prep_r;
+  logic load_first;
+  logic [BLOCK_W-1:0] base_offset;
+  logic [WORD_W-1:0] first_word;
+  logic [ALIGNED_W-1:0] act_aligned;
+  logic [ALIGNED_W:0] seg_aligned;
+
+  assign load_first = contiguous && mask_ok
+      && (start_walk ? (record.vstart == '0) : (busy_r && prep_r && !abort));
+
+  always_comb begin
+    base_offset = record.start[BLOCK_W-1:0] - first_offset[BLOCK_W-1:0];
+    first_word = WORD_W'(first_offset >> BLOCK_W)
+        + WORD_W'(record.start[BLOCK_W-1:0] < first_offset[BLOCK_W-1:0]);
+    act_aligned = ALIGNED_W'(byte_mask(i_mask, nf_m1, eew)) << base_offset;
+    seg_aligned = (ALIGNED_W + 1)'(segment_starts(nf_m1, eew)) << base_offset;
+  end
+
+  // Walk strided and indexed elements
+  logic [VL_W-1:0] gen_elem_r;
+  vaddr_t gen_addr_r;
+  logic idx_valid_r;
+  logic [ELEM_W-1:0] idx_elem_r;
+  logic idx_active_r;
+  vaddr_t idx_value_r;
+
+  logic [VL_W-1:0] gen_elem;
+  logic gen_left;
+  logic gen_active;
+  vaddr_t gen_addr;
+  logic walking;
+  logic need_new;
+  logic load_new;
+  logic fetch;
+  logic consume;
+  logic advance;
+
+  always_comb begin
+    gen_elem = start_walk ? vstart_wide : gen_elem_r;
+    gen_left = gen_elem < record.evl;
+    gen_active = !record.masked || i_mask[gen_elem[ELEM_W-1:0]];
+    gen_addr = start_walk ? record.start : gen_addr_r;
+    walking = start_walk || (busy_r && !walk_end);
+    need_new = !cur_valid_r || (accept && e_seg_last);
+    consume = busy_r && !walk_end && !contiguous && indexed && need_new && idx_valid_r;
+    fetch = walking && !contiguous && indexed && gen_left && mask_ok && i_idx_valid
+        && (!idx_valid_r || consume);
+    load_new = consume || (walking && !contiguous && !indexed && need_new && gen_left && mask_ok);
+    advance = accept && piece_continues;
+  end
+
+  assign o_opnd_rec = rec_sel;
+  assign o_idx_req_valid = (start_walk || busy_r) && !contiguous && indexed && gen_left;
+  assign o_idx_req_elem = gen_elem[ELEM_W-1:0];
+
+  // Step the cursor
+  vaddr_t next_block;
+  vaddr_t new_addr;
+  logic   cursor_load;
+
+  assign next_block = {cur_addr_r[VA_W-1:BLOCK_W] + (VA_W - BLOCK_W)'(1), BLOCK_W'(0)};
+  assign new_addr = indexed ? record.start + idx_value_r : gen_addr;
+  assign cursor_load = load_first || load_new || advance;
+
+  logic cursor_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(VA_W + ELEM_W + FIELD_W + OFFSET_W + WORD_W + 2 + SEG_W)
+  ) u_cursor_gate (
+      .i_clk    (i_clk),
+      .i_enable (cursor_load),
+      .i_test_en(i_test_en),
+      .o_gclk   (cursor_gclk)
+  );
+
+  always_ff @(posedge cursor_gclk) begin
+    if (load_first) begin
+      cur_addr_r <= record.start;
+      cur_elem_r <= record.vstart;
+      cur_field_r <= '0;
+      rem_r <= total_bytes - first_offset;
+      word_r <= first_word;
+      misaligned_r <= (record.start[2:0] & elem_low_mask) != '0;
+    end else if (load_new) begin
+      cur_addr_r <= new_addr;
+      cur_elem_r <= indexed ? idx_elem_r : gen_elem[ELEM_W-1:0];
+      seg_off_r <= '0;
+      cur_active_r <= indexed ? idx_active_r : gen_active;
+    end else if (contiguous) begin
+      cur_addr_r <= next_block;
+      cur_elem_r <= cur_elem_r + ELEM_W'(c_count);
+      cur_field_r <= c_next_field;
+      rem_r <= rem_r - OFFSET_W'(space);
+      word_r <= word_r + WORD_W'(1);
+    end else begin
+      cur_addr_r <= next_block;
+      seg_off_r  <= seg_off_r + SEG_W'(e_len);
+    end
+  end
+
+  // Hold the byte vectors of a contiguous access
+  logic act_gclk;
+  logic seg_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(ALIGNED_W)
+  ) u_act_gate (
+      .i_clk    (i_clk),
+      .i_enable (load_first && record.masked),
+      .i_test_en(i_test_en),
+      .o_gclk   (act_gclk)
+  );
+
+  always_ff @(posedge act_gclk) begin
+    act_r <= act_aligned;
+  end
+
+  avc_clock_gate #(
+      .FLOPS(ALIGNED_W + 1)
+  ) u_seg_gate (
+      .i_clk    (i_clk),
+      .i_enable (load_first),
+      .i_test_en(i_test_en),
+      .o_gclk   (seg_gclk)
+  );
+
+  always_ff @(posedge seg_gclk) begin
+    seg_r <= seg_aligned;
+  end
+
+  // Hold the byte offset of vstart
+  logic prep_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(OFFSET_W)
+  ) u_prep_gate (
+      .i_clk    (i_clk),
+      .i_enable (start_walk && contiguous),
+      .i_test_en(i_test_en),
+      .o_gclk   (prep_gclk)
+  );
+
+  always_ff @(posedge prep_gclk) begin
+    prep_offset_r <= OFFSET_W'(start_product);
+  end
+
+  // Step the strided address
+  logic gen_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(VA_W)
+  ) u_gen_gate (
+      .i_clk    (i_clk),
+      .i_enable ((start_walk && !contiguous && !indexed) || (load_new && !indexed)),
+      .i_test_en(i_test_en),
+      .o_gclk   (gen_gclk)
+  );
+
+  always_ff @(posedge gen_gclk) begin
+    gen_addr_r <= load_new ? gen_addr + record.stride : gen_addr;
+  end
+
+  // Hold the fetched index
+  logic idx_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(VA_W + ELEM_W + 1)
+  ) u_idx_gate (
+      .i_clk    (i_clk),
+      .i_enable (fetch),
+      .i_test_en(i_test_en),
+      .o_gclk   (idx_gclk)
+  );
+
+  always_ff @(posedge idx_gclk) begin
+    idx_value_r  <= i_idx_value;
+    idx_elem_r   <= gen_elem[ELEM_W-1:0];
+    idx_active_r <= gen_active;
+  end
+
+  // Update control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      rec_r <= '0;
+      prep_r <= 1'b0;
+      cur_valid_r <= 1'b0;
+      gen_elem_r <= '0;
+      idx_valid_r <= 1'b0;
+      ended_r <= 1'b0;
+      ended_rec_r <= '0;
+    end else begin
+      ended_r <= walk_end;
+      ended_rec_r <= rec_sel;
+      if (start_walk) begin
+        busy_r <= 1'b1;
+        rec_r  <= i_walk_rec;
+      end else if (walk_end) begin
+        busy_r <= 1'b0;
+      end
+      prep_r <= walking && contiguous && !load_first && (start_walk || prep_r);
+      cur_valid_r <= !walk_end && (load_first || load_new
+          || (cur_valid_r && (!accept || piece_continues)));
+      if (start_walk || load_new || fetch) begin
+        gen_elem_r <= gen_elem + VL_W'(fetch || (load_new && !indexed));
+      end
+      idx_valid_r <= !walk_end && (fetch || (idx_valid_r && !consume));
+    end
+  end
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  localparam int UNGATED_FLOPS = 2 + REC_W + 1 + VL_W + 1 + 1 + REC_W + 1;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+
+  assign total_flops = UNGATED_FLOPS + u_cursor_gate.total_flops + u_act_gate.total_flops
+      + u_seg_gate.total_flops + u_prep_gate.total_flops + u_gen_gate.total_flops
+      + u_idx_gate.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_cursor_gate.enabled_flops + u_act_gate.enabled_flops
+      + u_seg_gate.enabled_flops + u_prep_gate.enabled_flops + u_gen_gate.enabled_flops
+      + u_idx_gate.enabled_flops;
+`endif
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Track the next element a piece must complete
+  logic [VL_W-1:0] expect_elem_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) expect_elem_r <= '0;
+    else if (start_walk) expect_elem_r <= vstart_wide;
+    else if (accept && piece.completes) expect_elem_r <= VL_W'(piece.elem_hi) + VL_W'(1);
+  end
+
+  a_walk_record_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r |-> i_walk_valid && (i_walk_rec == rec_r));
+
+  a_contiguous_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_walk && contiguous |-> 32'(total_product) <= BYTES_MAX
+      && 32'(start_product) < BYTES_MAX);
+
+  a_completes_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && piece.completes |-> VL_W'(piece.elem_lo) == expect_elem_r
+      && piece.elem_hi >= piece.elem_lo && VL_W'(piece.elem_hi) < record.evl);
+
+  a_fault_elem_in_piece :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_piece_valid && (piece.lookup || piece.misaligned) |-> piece.fault_elem >= piece.elem_lo
+      && VL_W'(piece.fault_elem) < record.evl);
+
+  a_lookup_has_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_piece_valid |-> piece.lookup == (piece.bytes != '0) && !(piece.lookup && piece.misaligned));
+
+  a_no_piece_after_cutoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_piece_valid |-> !state.dead && !state.stop_valid && !i_rec_kill_now[rec_r]
+      && !i_rec_stop_now[rec_r]);
+
+  a_piece_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_piece_valid && !contiguous |-> int'(offset) + int'(e_len) <= BLOCK_BYTES);
+
+  a_word_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && cur_valid_r && contiguous |-> 32'(word_r) < WORDS);
+
+  a_index_behind_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idx_valid_r |-> VL_W'(idx_elem_r) < gen_elem_r);
+
+  a_one_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_walk && busy_r));
+
+`endif
+
+endmodule
