@@ -210,3 +210,9 @@ the gate-level run of `random_mix`.
 - The top-level testbench reads `total_flops` and `enabled_flops` of the design
   in its power tests. A netlist lacks them, so the gate-level copies declare
   both as zero, and a power test run on a netlist fails.
+- The memory address unit's walk sends the first TLB request of an indexed
+  access 3 cycles after its walk starts, one more than for the other modes,
+  because the index read and the 64-bit address add do not fit one cycle. With
+  the cycle that the record takes after the intake, an indexed access misses
+  the 3-cycle first-request figure by one cycle
+  (`tb_mau_walk first_request_indexed`).
