@@ -50,6 +50,8 @@ module avc_mau_walk
   localparam int SPAN_W = BLOCK_W + 1;
   localparam int SEG_W = $clog2(BLOCK_BYTES * 2 + 1);
   localparam int PRODUCT_W = VL_W + FIELD_W + 4;
+  localparam int ACT_W = BYTES_MAX + BLOCK_BYTES - 1;
+  localparam int SEG_VEC_W = BYTES_MAX + BLOCK_BYTES;
 
   typedef logic [BLOCK_BYTES-1:0] block_bits_t;
   typedef logic [BLOCK_BYTES:0] block_edge_t;
@@ -123,6 +125,30 @@ module avc_mau_walk
   assign record  = i_rec[rec_sel];
   assign state   = i_rec_state[rec_sel];
 
+  // Read the walking record by its own index
+  // The adders and the piece read only this copy, so that no path runs from
+  // the walk order into them.
+  // verilator lint_off UNUSEDSIGNAL
+  mau_record_t walk_record;
+  // verilator lint_on UNUSEDSIGNAL
+  logic walk_contiguous;
+  eew_e walk_eew;
+  logic [SEG_W-1:0] walk_seg_bytes;
+  logic [2:0] walk_low_mask;
+
+  assign walk_record = i_rec[rec_r];
+
+  always_comb begin
+    logic [FIELD_W-1:0] walk_nf_m1;
+    walk_contiguous = (walk_record.mem_mode == MEM_UNIT) || (walk_record.mem_mode == MEM_FOF)
+        || (walk_record.mem_mode == MEM_WHOLE) || (walk_record.mem_mode == MEM_MASK);
+    walk_nf_m1 = (walk_record.mem_mode == MEM_WHOLE) || (walk_record.mem_mode == MEM_MASK) ? '0
+        : walk_record.nf_m1;
+    walk_eew = (walk_record.mem_mode == MEM_MASK) ? EEW_8 : walk_record.eew;
+    walk_seg_bytes = SEG_W'({1'b0, walk_nf_m1} + 4'd1) << walk_eew;
+    walk_low_mask = 3'((4'd1 << walk_eew) - 4'd1);
+  end
+
   // Decode shape
   // Whole-register and mask accesses are walked as one field, and mask
   // accesses always move bytes.
@@ -130,7 +156,6 @@ module avc_mau_walk
   logic indexed;
   logic [FIELD_W-1:0] nf_m1;
   eew_e eew;
-  logic [SEG_W-1:0] seg_bytes;
   logic [2:0] elem_low_mask;
   logic [VL_W-1:0] vstart_wide;
 
@@ -140,16 +165,18 @@ module avc_mau_walk
     indexed = record.mem_mode == MEM_INDEXED;
     nf_m1 = ((record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK)) ? '0 : record.nf_m1;
     eew = (record.mem_mode == MEM_MASK) ? EEW_8 : record.eew;
-    seg_bytes = SEG_W'({1'b0, nf_m1} + 4'd1) << eew;
     elem_low_mask = 3'((4'd1 << eew) - 4'd1);
     vstart_wide = VL_W'(record.vstart);
   end
 
   // Check the record's cutoffs
   logic abort;
+  logic walk_abort;
 
   assign abort = state.dead || state.retired || state.stop_valid || i_rec_kill_now[rec_sel]
       || i_rec_stop_now[rec_sel];
+  assign walk_abort = i_rec_state[rec_r].dead || i_rec_state[rec_r].retired
+      || i_rec_state[rec_r].stop_valid || i_rec_kill_now[rec_r] || i_rec_stop_now[rec_r];
 
   // Start a walk
   // A record whose walk ended in the previous cycle is not started again,
@@ -175,8 +202,8 @@ module avc_mau_walk
   logic misaligned_r;
   logic [SEG_W-1:0] seg_off_r;
   logic cur_active_r;
-  logic [ALIGNED_W-1:0] act_r;
-  logic [ALIGNED_W:0] seg_r;
+  logic [ACT_W-1:0] act_r;
+  logic [SEG_VEC_W-1:0] seg_r;
 
   logic mask_ok;
 
@@ -202,13 +229,21 @@ module avc_mau_walk
   assign offset = cur_addr_r[BLOCK_W-1:0];
   assign space  = SPAN_W'(BLOCK_BYTES) - SPAN_W'(offset);
 
+  // Select the block's word
+  // The top bit of each vector is always clear, so it is not stored.
+  logic [ALIGNED_W-1:0] act_view;
+  logic [  ALIGNED_W:0] seg_view;
+
+  assign act_view = {1'b0, act_r};
+  assign seg_view = {1'b0, seg_r};
+
   always_comb begin
     act_word = '1;
     seg_word = '0;
     for (int w = 0; w < WORDS; w++) begin
       if (word_r == WORD_W'(w)) begin
-        if (record.masked) act_word = act_r[w*BLOCK_BYTES+:BLOCK_BYTES];
-        seg_word = seg_r[w*BLOCK_BYTES+:BLOCK_BYTES+1];
+        if (walk_record.masked) act_word = act_view[w*BLOCK_BYTES+:BLOCK_BYTES];
+        seg_word = seg_view[w*BLOCK_BYTES+:BLOCK_BYTES+1];
       end
     end
   end
@@ -246,8 +281,8 @@ module avc_mau_walk
         top   = SPAN_W'(k);
       end
     end
-    if (found) c_next_field = FIELD_W'((SPAN_W'(BLOCK_BYTES) - top) >> eew);
-    else c_next_field = cur_field_r + FIELD_W'(space >> eew);
+    if (found) c_next_field = FIELD_W'((SPAN_W'(BLOCK_BYTES) - top) >> walk_eew);
+    else c_next_field = cur_field_r + FIELD_W'(space >> walk_eew);
   end
 
   // Form a strided or indexed piece
@@ -260,10 +295,10 @@ module avc_mau_walk
   block_bits_t e_bytes;
 
   always_comb begin
-    seg_rem = seg_bytes - seg_off_r;
+    seg_rem = walk_seg_bytes - seg_off_r;
     e_fits = seg_rem <= SEG_W'(space);
     e_len = e_fits ? SPAN_W'(seg_rem) : space;
-    e_misaligned = (seg_off_r == '0) && ((cur_addr_r[2:0] & elem_low_mask) != '0);
+    e_misaligned = (seg_off_r == '0) && ((cur_addr_r[2:0] & walk_low_mask) != '0);
     e_access = cur_active_r && !e_misaligned;
     e_seg_last = !e_access || e_fits;
     for (int k = 0; k < BLOCK_BYTES; k++) begin
@@ -277,14 +312,14 @@ module avc_mau_walk
   logic   piece_continues;
   logic   last_elem;
 
-  assign last_elem = VL_W'(cur_elem_r) == record.evl - VL_W'(1);
+  assign last_elem = VL_W'(cur_elem_r) == walk_record.evl - VL_W'(1);
 
   always_comb begin
     piece = '0;
     piece.rec = rec_r;
-    piece.store = record.store;
+    piece.store = walk_record.store;
     piece.block = cur_addr_r[VA_W-1:BLOCK_W];
-    if (contiguous) begin
+    if (walk_contiguous) begin
       piece.misaligned = misaligned_r && c_any;
       piece.bytes = piece.misaligned ? '0 : c_bytes;
       piece.lookup = c_any && !piece.misaligned;
@@ -308,7 +343,7 @@ module avc_mau_walk
       piece.lookup = e_access;
       piece.fault_elem = cur_elem_r;
       piece.fault_vaddr = cur_addr_r;
-      piece.field = FIELD_W'(seg_off_r >> eew);
+      piece.field = FIELD_W'(seg_off_r >> walk_eew);
       piece.elem_lo = cur_elem_r;
       piece.elem_hi = cur_elem_r;
       piece.chain = seg_off_r != '0;
@@ -317,8 +352,8 @@ module avc_mau_walk
     end
   end
 
-  assign piece_chain = contiguous ? c_chain : (seg_off_r != '0);
-  assign piece_continues = contiguous ? !c_last : !e_seg_last;
+  assign piece_chain = walk_contiguous ? c_chain : (seg_off_r != '0);
+  assign piece_continues = walk_contiguous ? !c_last : !e_seg_last;
 
   // Stop at a known fault
   // A known fault ends the walk only where no element is left half walked,
@@ -330,14 +365,14 @@ module avc_mau_walk
   // Hand the piece over
   logic accept;
 
-  assign o_piece_valid = busy_r && cur_valid_r && !abort && !fault_stop;
+  assign o_piece_valid = busy_r && cur_valid_r && !walk_abort && !fault_stop;
   assign o_piece = piece;
   assign accept = o_piece_valid && i_piece_ready;
 
   // End the walk
   logic walk_end;
 
-  assign walk_end = start_end || (busy_r && (abort || fault_stop || (accept && piece.last)));
+  assign walk_end = start_end || (busy_r && (walk_abort || fault_stop || (accept && piece.last)));
   assign o_walk_end = walk_end;
   assign o_walk_end_rec = rec_sel;
   assign o_walk_start = start_walk;
@@ -366,23 +401,24 @@ module avc_mau_walk
   logic load_first;
   logic [BLOCK_W-1:0] base_offset;
   logic [WORD_W-1:0] first_word;
-  logic [ALIGNED_W-1:0] act_aligned;
-  logic [ALIGNED_W:0] seg_aligned;
+  logic [ACT_W-1:0] act_aligned;
+  logic [SEG_VEC_W-1:0] seg_aligned;
 
   assign load_first = contiguous && mask_ok
-      && (start_walk ? (record.vstart == '0) : (busy_r && prep_r && !abort));
+      && (start_walk ? (record.vstart == '0) : (busy_r && prep_r && !walk_abort));
 
   always_comb begin
     base_offset = record.start[BLOCK_W-1:0] - first_offset[BLOCK_W-1:0];
     first_word = WORD_W'(first_offset >> BLOCK_W)
         + WORD_W'(record.start[BLOCK_W-1:0] < first_offset[BLOCK_W-1:0]);
-    act_aligned = ALIGNED_W'(byte_mask(i_mask, nf_m1, eew)) << base_offset;
-    seg_aligned = (ALIGNED_W + 1)'(segment_starts(nf_m1, eew)) << base_offset;
+    act_aligned = ACT_W'(byte_mask(i_mask, nf_m1, eew)) << base_offset;
+    seg_aligned = SEG_VEC_W'(segment_starts(nf_m1, eew)) << base_offset;
   end
 
   // Walk strided and indexed elements
   logic [VL_W-1:0] gen_elem_r;
-  vaddr_t gen_addr_r;
+  logic gen_first_r;
+  vaddr_t elem_addr_r;
   logic idx_valid_r;
   logic [ELEM_W-1:0] idx_elem_r;
   logic idx_active_r;
@@ -391,7 +427,6 @@ module avc_mau_walk
   logic [VL_W-1:0] gen_elem;
   logic gen_left;
   logic gen_active;
-  vaddr_t gen_addr;
   logic walking;
   logic need_new;
   logic load_new;
@@ -403,10 +438,9 @@ module avc_mau_walk
     gen_elem = start_walk ? vstart_wide : gen_elem_r;
     gen_left = gen_elem < record.evl;
     gen_active = !record.masked || i_mask[gen_elem[ELEM_W-1:0]];
-    gen_addr = start_walk ? record.start : gen_addr_r;
     walking = start_walk || (busy_r && !walk_end);
     need_new = !cur_valid_r || (accept && e_seg_last);
-    consume = busy_r && !walk_end && !contiguous && indexed && need_new && idx_valid_r;
+    consume = busy_r && !walk_end && !walk_contiguous && indexed && need_new && idx_valid_r;
     fetch = walking && !contiguous && indexed && gen_left && mask_ok && i_idx_valid
         && (!idx_valid_r || consume);
     load_new = consume || (walking && !contiguous && !indexed && need_new && gen_left && mask_ok);
@@ -423,7 +457,13 @@ module avc_mau_walk
   logic   cursor_load;
 
   assign next_block = {cur_addr_r[VA_W-1:BLOCK_W] + (VA_W - BLOCK_W)'(1), BLOCK_W'(0)};
-  assign new_addr = indexed ? record.start + idx_value_r : gen_addr;
+  // Add the stride to the previous element, or the index to the base
+  vaddr_t stride_addr;
+  vaddr_t index_addr;
+
+  assign stride_addr = elem_addr_r + walk_record.stride;
+  assign index_addr = walk_record.start + idx_value_r;
+  assign new_addr = indexed ? index_addr : ((start_walk || gen_first_r) ? record.start : stride_addr);
   assign cursor_load = load_first || load_new || advance;
 
   logic cursor_gclk;
@@ -450,7 +490,7 @@ module avc_mau_walk
       cur_elem_r <= indexed ? idx_elem_r : gen_elem[ELEM_W-1:0];
       seg_off_r <= '0;
       cur_active_r <= indexed ? idx_active_r : gen_active;
-    end else if (contiguous) begin
+    end else if (walk_contiguous) begin
       cur_addr_r <= next_block;
       cur_elem_r <= cur_elem_r + ELEM_W'(c_count);
       cur_field_r <= c_next_field;
@@ -467,7 +507,7 @@ module avc_mau_walk
   logic seg_gclk;
 
   avc_clock_gate #(
-      .FLOPS(ALIGNED_W)
+      .FLOPS(ACT_W)
   ) u_act_gate (
       .i_clk    (i_clk),
       .i_enable (load_first && record.masked),
@@ -480,7 +520,7 @@ module avc_mau_walk
   end
 
   avc_clock_gate #(
-      .FLOPS(ALIGNED_W + 1)
+      .FLOPS(SEG_VEC_W)
   ) u_seg_gate (
       .i_clk    (i_clk),
       .i_enable (load_first),
@@ -508,20 +548,20 @@ module avc_mau_walk
     prep_offset_r <= OFFSET_W'(start_product);
   end
 
-  // Step the strided address
-  logic gen_gclk;
+  // Hold the strided element address
+  logic elem_gclk;
 
   avc_clock_gate #(
       .FLOPS(VA_W)
-  ) u_gen_gate (
+  ) u_elem_gate (
       .i_clk    (i_clk),
-      .i_enable ((start_walk && !contiguous && !indexed) || (load_new && !indexed)),
+      .i_enable (load_new && !indexed),
       .i_test_en(i_test_en),
-      .o_gclk   (gen_gclk)
+      .o_gclk   (elem_gclk)
   );
 
-  always_ff @(posedge gen_gclk) begin
-    gen_addr_r <= load_new ? gen_addr + record.stride : gen_addr;
+  always_ff @(posedge elem_gclk) begin
+    elem_addr_r <= new_addr;
   end
 
   // Hold the fetched index
@@ -550,6 +590,7 @@ module avc_mau_walk
       prep_r <= 1'b0;
       cur_valid_r <= 1'b0;
       gen_elem_r <= '0;
+      gen_first_r <= 1'b0;
       idx_valid_r <= 1'b0;
       ended_r <= 1'b0;
       ended_rec_r <= '0;
@@ -569,21 +610,22 @@ module avc_mau_walk
         gen_elem_r <= gen_elem + VL_W'(fetch || (load_new && !indexed));
       end
       idx_valid_r <= !walk_end && (fetch || (idx_valid_r && !consume));
+      gen_first_r <= (start_walk || gen_first_r) && !load_new && !walk_end;
     end
   end
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  localparam int UNGATED_FLOPS = 2 + REC_W + 1 + VL_W + 1 + 1 + REC_W + 1;
+  localparam int UNGATED_FLOPS = 1 + REC_W + 1 + 1 + VL_W + 1 + 1 + 1 + REC_W;
 
   int unsigned total_flops;
   int unsigned enabled_flops;
 
   assign total_flops = UNGATED_FLOPS + u_cursor_gate.total_flops + u_act_gate.total_flops
-      + u_seg_gate.total_flops + u_prep_gate.total_flops + u_gen_gate.total_flops
+      + u_seg_gate.total_flops + u_prep_gate.total_flops + u_elem_gate.total_flops
       + u_idx_gate.total_flops;
   assign enabled_flops = UNGATED_FLOPS + u_cursor_gate.enabled_flops + u_act_gate.enabled_flops
-      + u_seg_gate.enabled_flops + u_prep_gate.enabled_flops + u_gen_gate.enabled_flops
+      + u_seg_gate.enabled_flops + u_prep_gate.enabled_flops + u_elem_gate.enabled_flops
       + u_idx_gate.enabled_flops;
 `endif
 
