@@ -123,11 +123,13 @@ module avc_mau_access
 
   // Derive the per-record byte limits
   // Both lag the record state by one cycle. The release limit only grows, so the late copy only
-  // delays a store, and a piece waits for the stop copy through the cycle in which it lags.
+  // delays a store. A piece waits while the stop copy lags, which covers a later, lower stop, and
+  // a store waits while the release copy may still belong to the record's previous instruction.
   logic records_clk;
   offset_t stop_offset_r[NUM_RECORDS];
   offset_t release_offset_r[NUM_RECORDS];
   logic [NUM_RECORDS-1:0] stop_seen_r;
+  logic [NUM_RECORDS-1:0] release_seen_r;
   logic [NUM_RECORDS-1:0] record_valid;
 
   always_comb begin
@@ -135,7 +137,7 @@ module avc_mau_access
   end
 
   avc_clock_gate #(
-      .FLOPS(NUM_RECORDS * (2 * OFFSET_W + 1))
+      .FLOPS(NUM_RECORDS * 2 * OFFSET_W)
   ) u_records_gate (
       .i_clk    (i_clk),
       .i_enable (|record_valid),
@@ -155,7 +157,18 @@ module avc_mau_access
           i_rec[r].vstart,
           i_rec_state[r].release_limit
       );
-      stop_seen_r[r] <= i_rec_state[r].stop_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_seen_r <= '0;
+      release_seen_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        stop_seen_r[r] <= i_rec_state[r].valid && i_rec_state[r].stop_valid && !i_rec_stop_now[r];
+        release_seen_r[r] <= i_rec_state[r].valid;
+      end
     end
   end
 
@@ -208,7 +221,7 @@ module avc_mau_access
     bytes = piece.bytes;
     if (stopped && contiguous(record.mem_mode)) bytes = bytes & bytes_below(stop_room);
     if (contiguous(record.mem_mode)) begin
-      released = (bytes & ~bytes_below(release_room)) == '0;
+      released = release_seen_r[rec] && ((bytes & ~bytes_below(release_room)) == '0);
     end else begin
       released = VL_W'(piece.fault_elem) < state.release_limit;
     end
@@ -262,15 +275,20 @@ module avc_mau_access
     end
   end
 
-  // The offset is read by assertions only, so synthesis removes it.
-  offset_t out_offset_r;
+  logic out_clk;
 
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      out_r <= access;
-      out_index_r <= issue_r;
-      out_offset_r <= piece_offset;
-    end
+  avc_clock_gate #(
+      .FLOPS($bits(mem_access_t) + PIECE_W)
+  ) u_out_gate (
+      .i_clk    (i_clk),
+      .i_enable (issue),
+      .i_test_en(i_test_en),
+      .o_gclk   (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_r <= access;
+    out_index_r <= issue_r;
   end
 
   assign o_mem_valid = out_valid_r && !i_rec_kill_now[out_r.rec] && !i_rec_stop_now[out_r.rec];
@@ -359,7 +377,7 @@ module avc_mau_access
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  // Pointers, entry bits, access register, cut bits and the error pulse
+  // Pointers, entry bits, access valid, per-record bits and the error pulse
   localparam int UNGATED_FLOPS = 3 * PIECE_W + PIECE_W + 1 + 2 * PIECE_DEPTH + 1 + $bits(
       mem_access_t
   ) + PIECE_W + NUM_RECORDS + 1;
@@ -375,8 +393,8 @@ module avc_mau_access
   end
 
   always_comb begin
-    total_flops   = UNGATED_FLOPS + u_records_gate.total_flops;
-    enabled_flops = UNGATED_FLOPS + u_records_gate.enabled_flops;
+    total_flops   = UNGATED_FLOPS + u_records_gate.total_flops + u_out_gate.total_flops;
+    enabled_flops = UNGATED_FLOPS + u_records_gate.enabled_flops + u_out_gate.enabled_flops;
     for (int entry = 0; entry < PIECE_DEPTH; entry++) begin
       total_flops += entry_total[entry];
       enabled_flops += entry_enabled[entry];
@@ -386,6 +404,13 @@ module avc_mau_access
 
   // Assertions
 `ifndef SYNTHESIS
+  // Keep the byte offset of the access for the checks below
+  offset_t out_offset_r;
+
+  always_ff @(posedge out_clk) begin
+    out_offset_r <= piece_offset;
+  end
+
   // Find the highest element with a byte in the access by division
   logic [VL_W-1:0] out_top_elem;
   logic [VL_W-1:0] out_low_elem;

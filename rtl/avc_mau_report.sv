@@ -6,6 +6,7 @@ module avc_mau_report
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_en,
 
     // Queue view from the access unit
     input logic       [PIECE_DEPTH-1:0] i_entry_valid,
@@ -48,6 +49,14 @@ module avc_mau_report
   // Find the lowest set bit
   function automatic logic [PIECE_DEPTH-1:0] lowest(logic [PIECE_DEPTH-1:0] bits);
     return bits & (~bits + PIECE_DEPTH'(1));
+  endfunction
+
+  // Find the oldest set bit, where entries from the head up are older than those below it
+  function automatic logic [PIECE_DEPTH-1:0] oldest(logic [PIECE_DEPTH-1:0] bits,
+                                                    logic [PIECE_DEPTH-1:0] upper);
+    logic [PIECE_DEPTH-1:0] late;
+    late = bits & upper;
+    return (late != '0) ? lowest(late) : lowest(bits);
   endfunction
 
   // Rotate a one-hot entry mask up by one
@@ -147,6 +156,8 @@ module avc_mau_report
   end
 
   // Pair adjacent clears of one record
+  // Two neighbouring pieces of a record that both complete elements hold consecutive ranges,
+  // because the walk completes elements in order.
   logic [PIECE_DEPTH-1:0] clear_ready;
   logic [PIECE_DEPTH-1:0] split_ready;
   logic [PIECE_DEPTH-1:0] silent;
@@ -162,14 +173,14 @@ module avc_mau_report
       piece_idx_t following;
       following = piece_idx_t'(entry) + piece_idx_t'(1);
       mergeable[entry] = clear_ready[entry] && clear_ready[following] && !is_head[following]
-          && (i_entry_piece[entry].rec == i_entry_piece[following].rec)
-          && (i_entry_piece[entry].elem_hi + ELEM_W'(1) == i_entry_piece[following].elem_lo);
+          && (i_entry_piece[entry].rec == i_entry_piece[following].rec);
     end
   end
 
-  // Pick two reports
+  // Pick the two oldest reports
   // The first pick may be a split piece, which takes both ports. The second pick skips split
   // pieces and the partner merged into the first.
+  logic [PIECE_DEPTH-1:0] from_head;
   logic [PIECE_DEPTH-1:0] reportable;
   logic [PIECE_DEPTH-1:0] first;
   logic [PIECE_DEPTH-1:0] first_partner;
@@ -179,12 +190,14 @@ module avc_mau_report
 
   always_comb begin
     for (int entry = 0; entry < PIECE_DEPTH; entry++) begin
+      from_head[entry]  = piece_idx_t'(entry) >= i_head;
       reportable[entry] = ready[entry] && !cut[entry] && (kind[entry] != KIND_NONE);
     end
-    first = lowest(reportable);
+    first = oldest(reportable, from_head);
     first_split = (first & split_ready) != '0;
     first_partner = next_entry(first & mergeable);
-    second = first_split ? '0 : lowest(reportable & ~first & ~first_partner & ~split_ready);
+    second = first_split ? '0 :
+        oldest(reportable & ~first & ~first_partner & ~split_ready, from_head);
     second_partner = next_entry(second & mergeable) & ~first;
   end
 
@@ -261,7 +274,18 @@ module avc_mau_report
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic report_clk;
+
+  avc_clock_gate #(
+      .FLOPS(XLATE_PORTS * ($bits(xlate_t) + REC_W))
+  ) u_report_gate (
+      .i_clk    (i_clk),
+      .i_enable (|pick_valid),
+      .i_test_en(i_test_en),
+      .o_gclk   (report_clk)
+  );
+
+  always_ff @(posedge report_clk) begin
     report_r <= pick_report;
     report_rec_r <= pick_rec;
   end
@@ -314,6 +338,21 @@ module avc_mau_report
     end
   end
 
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Report valid bits, owed bits and the two popped pieces
+  localparam int UNGATED_FLOPS = XLATE_PORTS + PIECE_DEPTH + 3;
+
+  // The top reads both counts by hierarchical reference.
+  // verilator lint_off UNUSEDSIGNAL
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign total_flops   = UNGATED_FLOPS + u_report_gate.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_report_gate.enabled_flops;
+`endif
+
   // Assertions
 `ifndef SYNTHESIS
   for (genvar port = 0; port < XLATE_PORTS; port++) begin : g_port_assert
@@ -345,6 +384,11 @@ module avc_mau_report
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         owed_r[entry] && link[entry].faulting && i_entry_piece[entry].completes
         |-> i_entry_piece[entry].fault_elem >= i_entry_piece[entry].elem_lo);
+
+    a_merge_consecutive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        mergeable[entry] |-> i_entry_piece[entry].elem_hi + ELEM_W'(1)
+        == i_entry_piece[piece_idx_t'(entry+1)].elem_lo);
 
     a_chain_within_record :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
