@@ -74,9 +74,9 @@ module avc_mau_access
   endfunction
 
   // Build a mask of the bytes below a signed offset
-  function automatic logic [BLOCK_BYTES-1:0] bytes_below(logic signed [OFFSET_W:0] limit);
+  function automatic logic [BLOCK_BYTES-1:0] bytes_below(offset_t limit);
     for (int b = 0; b < BLOCK_BYTES; b++) begin
-      bytes_below[b] = limit > (OFFSET_W + 1)'(b);
+      bytes_below[b] = limit > offset_t'(b);
     end
   endfunction
 
@@ -122,22 +122,32 @@ module avc_mau_access
   end
 
   // Derive the per-record byte limits
-  // Both lag the record state by one cycle. The release limit only grows, so the late copy only
-  // delays a store. A piece waits while the stop copy lags, which covers a later, lower stop, and
-  // a store waits while the release copy may still belong to the record's previous instruction.
+  // Each is kept as the low address bits of the first byte at the limit, so a piece needs one
+  // subtract from its block address. The offset and the address take a stage each, so both lag
+  // the record state by two cycles. The release limit only grows, so the late copy only delays a
+  // store. A piece waits while the stop copy lags, which covers a later, lower stop, and a store
+  // waits while the release copy may still belong to the record's previous instruction.
   logic records_clk;
   offset_t stop_offset_r[NUM_RECORDS];
   offset_t release_offset_r[NUM_RECORDS];
+  offset_t stop_end_r[NUM_RECORDS];
+  offset_t release_end_r[NUM_RECORDS];
   logic [NUM_RECORDS-1:0] stop_seen_r;
+  logic [NUM_RECORDS-1:0] stop_known_r;
   logic [NUM_RECORDS-1:0] release_seen_r;
+  logic [NUM_RECORDS-1:0] release_known_r;
   logic [NUM_RECORDS-1:0] record_valid;
+  logic [NUM_RECORDS-1:0] stop_steady;
 
   always_comb begin
-    for (int r = 0; r < NUM_RECORDS; r++) record_valid[r] = i_rec_state[r].valid;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      record_valid[r] = i_rec_state[r].valid;
+      stop_steady[r]  = i_rec_state[r].valid && i_rec_state[r].stop_valid && !i_rec_stop_now[r];
+    end
   end
 
   avc_clock_gate #(
-      .FLOPS(NUM_RECORDS * 2 * OFFSET_W)
+      .FLOPS(NUM_RECORDS * 4 * OFFSET_W)
   ) u_records_gate (
       .i_clk    (i_clk),
       .i_enable (|record_valid),
@@ -157,18 +167,22 @@ module avc_mau_access
           i_rec[r].vstart,
           i_rec_state[r].release_limit
       );
+      stop_end_r[r] <= offset_t'(i_rec[r].start[OFFSET_W-1:0]) + stop_offset_r[r];
+      release_end_r[r] <= offset_t'(i_rec[r].start[OFFSET_W-1:0]) + release_offset_r[r];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_seen_r <= '0;
+      stop_known_r <= '0;
       release_seen_r <= '0;
+      release_known_r <= '0;
     end else begin
-      for (int r = 0; r < NUM_RECORDS; r++) begin
-        stop_seen_r[r] <= i_rec_state[r].valid && i_rec_state[r].stop_valid && !i_rec_stop_now[r];
-        release_seen_r[r] <= i_rec_state[r].valid;
-      end
+      stop_seen_r <= stop_steady;
+      stop_known_r <= stop_seen_r & stop_steady;
+      release_seen_r <= record_valid;
+      release_known_r <= release_seen_r & record_valid;
     end
   end
 
@@ -200,20 +214,20 @@ module avc_mau_access
   assign killed = state.dead || i_rec_kill_now[rec];
 
   // Trim at the stop and check the release limit
-  offset_t piece_offset;
-  logic signed [OFFSET_W:0] stop_room;
-  logic signed [OFFSET_W:0] release_room;
+  // A record spans less than half the offset range, so the wrapped difference is exact.
+  offset_t block_low;
+  offset_t stop_room;
+  offset_t release_room;
   logic stop_wait;
   logic stopped;
   logic above_stop;
   logic [BLOCK_BYTES-1:0] bytes;
   logic released;
 
-  assign piece_offset = offset_t'({piece.block[OFFSET_W-BLOCK_W-1:0], BLOCK_W'(0)})
-      - offset_t'(record.start[OFFSET_W-1:0]);
-  assign stop_room = (OFFSET_W + 1)'(stop_offset_r[rec]) - (OFFSET_W + 1)'(piece_offset);
-  assign release_room = (OFFSET_W + 1)'(release_offset_r[rec]) - (OFFSET_W + 1)'(piece_offset);
-  assign stop_wait = i_rec_stop_now[rec] || (state.stop_valid && !stop_seen_r[rec]);
+  assign block_low = offset_t'({piece.block[OFFSET_W-BLOCK_W-1:0], BLOCK_W'(0)});
+  assign stop_room = stop_end_r[rec] - block_low;
+  assign release_room = release_end_r[rec] - block_low;
+  assign stop_wait = i_rec_stop_now[rec] || (state.stop_valid && !stop_known_r[rec]);
   assign stopped = state.stop_valid;
   assign above_stop = VL_W'(piece.fault_elem) >= state.stop;
 
@@ -221,7 +235,7 @@ module avc_mau_access
     bytes = piece.bytes;
     if (stopped && contiguous(record.mem_mode)) bytes = bytes & bytes_below(stop_room);
     if (contiguous(record.mem_mode)) begin
-      released = release_seen_r[rec] && ((bytes & ~bytes_below(release_room)) == '0);
+      released = release_known_r[rec] && ((bytes & ~bytes_below(release_room)) == '0);
     end else begin
       released = VL_W'(piece.fault_elem) < state.release_limit;
     end
@@ -408,7 +422,7 @@ module avc_mau_access
   offset_t out_offset_r;
 
   always_ff @(posedge out_clk) begin
-    out_offset_r <= piece_offset;
+    out_offset_r <= block_low - offset_t'(record.start[OFFSET_W-1:0]);
   end
 
   // Find the highest element with a byte in the access by division
