@@ -162,8 +162,10 @@ class mau_record_model;
     for (longint unsigned a = start; a < stop_addr; a++) begin
       int b;
       int e;
+      int k;
       b = int'(a[BLOCK_W-1:0]);
-      e = owner[int'(a - start)];
+      k = int'(a - start);
+      e = owner[k];
       mp.byte_elem[b] = e;
       if (active[e]) begin
         mp.piece.bytes[b] = 1'b1;
