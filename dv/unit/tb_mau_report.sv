@@ -128,6 +128,7 @@ module tb_mau_report;
   int p_wide = 0;
   int p_restop = 0;
   int p_kill_issue = 0;
+  int p_three = 0;
   int p_segment = 33;
   bit only_unit = 0;
 
@@ -224,6 +225,13 @@ module tb_mau_report;
           p_push = 35;
           hit_latency = 2;
         end
+      end
+      "three_piece": begin
+        p_three = 100;
+        p_miss = 0;
+        p_push = 25;
+        trap_delay = 80;
+        target_records = 60;
       end
       "kills": begin
         p_restop = 30;
@@ -349,6 +357,33 @@ module tb_mau_report;
         m.rec.start = base;
       end
     endcase
+  endfunction
+
+  // Lay a segment of 64 bytes across a faulting page and the clear page above it
+  // Segment 0 then takes three pieces, and only the first of them faults. Each record gets two
+  // pages of its own, so the page map of other records stays as it was.
+  function automatic void place_three(mau_record_model m);
+    longint unsigned upper;
+    bit [VPN_W-1:0] vpn;
+    m.rec.mem_mode = MEM_UNIT;
+    m.rec.eew = EEW_64;
+    m.rec.nf_m1 = FIELD_W'(7);
+    m.rec.vstart = '0;
+    m.rec.evl = VL_W'($urandom_range(3, 1));
+    m.rec.masked = 1'b0;
+    m.elem_bytes = 8;
+    m.seg_bytes = 64;
+    m.active = new[m.evl()];
+    m.addr = new[m.evl()];
+    foreach (m.active[e]) m.active[e] = 1;
+    upper = WINDOW_BASE + longint'(WINDOW_PAGES + 2 * m.seq + 1) * 4096;
+    m.rec.start = upper - 8;
+    foreach (m.addr[e]) m.addr[e] = m.rec.start + longint'(e * 64);
+    vpn = upper[VA_W-1:PAGE_W];
+    pages.touch(vpn - 1);
+    pages.touch(vpn);
+    pages.fault[vpn-1] = 1;
+    pages.fault[vpn] = 0;
   endfunction
 
   // Find the record that owns a report's tag
@@ -776,7 +811,8 @@ module tb_mau_report;
       else if (record[r] == null && seq < target_records && $urandom_range(99) < p_alloc) begin
         mau_record_model m;
         m = new_record(r);
-        place(m);
+        if ($urandom_range(99) < p_three) place_three(m);
+        else place(m);
         m.build(pages);
         m.stop_cycle = -1;
         m.release_limit = m.vstart();
