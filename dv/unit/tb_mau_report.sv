@@ -141,6 +141,9 @@ module tb_mau_report;
   // Run length
   int target_records = 200;
   bit check_latency = 0;
+  bit check_stream = 0;
+  longint first_access = -1;
+  longint last_access = -1;
 
   // Checker state
   mau_page_map pages;
@@ -232,6 +235,19 @@ module tb_mau_report;
         p_push = 25;
         trap_delay = 80;
         target_records = 60;
+      end
+      "stream": begin
+        p_store = 0;
+        p_masked = 0;
+        p_vstart = 0;
+        p_push = 100;
+        p_ready = 100;
+        p_miss = 0;
+        p_alloc = 100;
+        p_long = 100;
+        only_unit = 1;
+        target_records = 30;
+        check_stream = 1;
       end
       "kills": begin
         p_restop = 30;
@@ -521,6 +537,8 @@ module tb_mau_report;
     bit [BLOCK_BYTES-1:0] expected;
     accesses_seen++;
     last_progress = cycle;
+    if (first_access < 0) first_access = cycle;
+    last_access = cycle;
     r = int'(access.rec);
     m = record[r];
     if (m == null || !rec_state[r].valid) begin
@@ -968,6 +986,14 @@ module tb_mau_report;
     $display("resets %0d, handshake errors %0d, latency checks %0d", resets, handshake_errors,
              latency_checks);
     if (check_latency && latency_checks == 0) fail("the latency test measured nothing");
+
+    // One access a cycle while every piece hits and the port is ready
+    if (check_stream) begin
+      longint span;
+      span = last_access - first_access + 1;
+      $display("stream: %0d accesses in %0d cycles", accesses_seen, span);
+      if (accesses_seen * 100 < span * 95) fail("streaming fell below 95 accesses in 100 cycles");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d mismatches", errors);
     $finish;
