@@ -39,7 +39,7 @@ module avc_mau_report
     KIND_SPLIT = 2'd3
   } kind_e;
 
-  // Known state of a piece and of the piece before it
+  // What a later piece needs to know of an earlier one
   typedef struct packed {
     logic known;
     logic faulting;
@@ -93,7 +93,7 @@ module avc_mau_report
   // Look back along a chained element
   // A piece that continues an element waits until its earlier pieces are known, and reports
   // nothing when one of them faulted, because that piece's fault is at or below the element.
-  // Popped pieces are known, and the two last popped stand in for entries that have left.
+  // Popped pieces are known, and the last two popped stand in for entries that have left.
   logic [PIECE_DEPTH-1:0] is_head;
   logic [PIECE_DEPTH-1:0] ready;
   logic [PIECE_DEPTH-1:0] prior_fault;
@@ -109,10 +109,12 @@ module avc_mau_report
       logic two_back_known;
       logic two_back_faulting;
       previous = piece_idx_t'(entry) - piece_idx_t'(1);
-      earlier = piece_idx_t'(entry) - piece_idx_t'(2);
-      one_back = is_head[entry] ?
-      '{known: 1'b1, faulting: last_faulting_r, chain: last_chain_r}
-      : link[previous];
+      earlier  = piece_idx_t'(entry) - piece_idx_t'(2);
+      if (is_head[entry]) begin
+        one_back = '{known: 1'b1, faulting: last_faulting_r, chain: last_chain_r};
+      end else begin
+        one_back = link[previous];
+      end
       if (is_head[entry]) begin
         two_back_known = 1'b1;
         two_back_faulting = before_last_faulting_r;
@@ -226,7 +228,7 @@ module avc_mau_report
     end
     report = '0;
     report.tag = i_rec[piece.rec].tag;
-    if ((kind_e'(pick_kind) == KIND_FAULT) || ((kind_e'(pick_kind) == KIND_SPLIT) && fault_half)) begin
+    if ((pick_kind == KIND_FAULT) || ((pick_kind == KIND_SPLIT) && fault_half)) begin
       report.fault = 1'b1;
       report.lo = piece.fault_elem;
       report.hi = piece.fault_elem;
@@ -240,6 +242,7 @@ module avc_mau_report
     return report;
   endfunction
 
+  // Find the record of a pick
   function automatic rec_idx_t pick_record(logic [PIECE_DEPTH-1:0] pick);
     pick_record = '0;
     for (int entry = 0; entry < PIECE_DEPTH; entry++) begin
