@@ -242,8 +242,8 @@ module avc_mau_access
   end
 
   // Decide the piece
-  // A kill drops a piece whether or not it is known. Every later piece of a record whose piece
-  // faulted is dropped, so nothing issues at or above its lowest fault.
+  // A kill drops a piece whether or not it is known. A faulting piece is dropped with every
+  // later piece of its record, so nothing issues at or above the record's lowest fault.
   logic out_valid_r;
   mem_access_t out_r;
   piece_idx_t out_index_r;
