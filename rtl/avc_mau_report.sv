@@ -85,8 +85,9 @@ module avc_mau_report
           || (i_entry_piece[entry].lookup && i_slot[slot].done && i_slot[slot].fault);
       link[entry].chain = i_entry_piece[entry].chain;
       access_fault[entry] = i_slot[slot].access;
-      cut[entry] = i_rec_state[rec].dead || i_rec_state[rec].report_cut
-          || i_rec_state[rec].stop_valid || i_rec_kill_now[rec] || i_rec_stop_now[rec];
+      cut[entry] = i_rec_state[rec].dead || i_rec_state[rec].retired
+          || i_rec_state[rec].report_cut || i_rec_state[rec].stop_valid || i_rec_kill_now[rec]
+          || i_rec_stop_now[rec];
     end
   end
 
@@ -295,12 +296,14 @@ module avc_mau_report
 
   // Gate the reports with this cycle's notices
   // A report registered before a kill or stop of its record is dropped rather than sent late.
+  // Nothing is sent for a retired record either, because its tag may already name a new entry.
   always_comb begin
     for (int port = 0; port < XLATE_PORTS; port++) begin
       rec_idx_t rec;
       rec = report_rec_r[port];
       o_xlate_valid[port] = report_valid_r[port] && !i_rec_kill_now[rec] && !i_rec_stop_now[rec]
-          && !i_rec_state[rec].dead && !i_rec_state[rec].report_cut && !i_rec_state[rec].stop_valid;
+          && !i_rec_state[rec].dead && !i_rec_state[rec].retired && !i_rec_state[rec].report_cut
+          && !i_rec_state[rec].stop_valid;
     end
   end
 
