@@ -399,7 +399,7 @@ module tb_mau_report;
     pages.touch(vpn - 1);
     pages.touch(vpn);
     pages.fault[vpn-1] = 1;
-    pages.fault[vpn] = 0;
+    pages.fault[vpn]   = 0;
   endfunction
 
   // Find the record that owns a report's tag
@@ -437,6 +437,8 @@ module tb_mau_report;
     m = record[r];
     m.reports++;
     if (m.killed) fail($sformatf("report for killed record %0d (tag %0d)", r, report.tag));
+    if (m.retired && cycle >= m.retire_cycle)
+      fail($sformatf("report for retired record %0d (tag %0d)", r, report.tag));
     if (m.stop_cycle >= 0 && cycle >= m.stop_cycle)
       fail(
           $sformatf(
@@ -876,6 +878,24 @@ module tb_mau_report;
       break;
     end
 
+    // Retire records that the VCU would let go
+    // A record retires once every element below its stop or evl has cleared and, for a store,
+    // has been released. Its remaining store pieces still issue.
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      mau_record_model m;
+      int limit;
+      m = record[r];
+      if (m == null || m.killed || m.retired || rec_kill_now[r] || rec_stop_now[r]) continue;
+      limit = (m.stop_cycle >= 0) ? m.stop : m.evl();
+      if (m.stop_cycle >= 0 && m.stop_cycle > cycle) continue;
+      if (m.frontier() < limit || (m.rec.store && m.release_limit < limit)) continue;
+      if ($urandom_range(99) < 20) begin
+        m.retired = 1;
+        m.retire_cycle = cycle + 1;
+        rec_state[r].retired = 1'b1;
+      end
+    end
+
     // Draw kills, interrupts and trap events
     kill_next = '0;
     stop_next = '0;
@@ -883,7 +903,7 @@ module tb_mau_report;
       mau_record_model m;
       m = record[r];
       stop_value[r] = 0;
-      if (m != null && m.interrupted && !m.killed && !rec_stop_now[r] && m.stop_cycle >= 0
+      if (m != null && m.interrupted && !m.killed && !m.retired && !rec_stop_now[r] && m.stop_cycle >= 0
           && m.stop_cycle < cycle && !m.restopped && $urandom_range(
               999
           ) < p_restop) begin
@@ -898,7 +918,7 @@ module tb_mau_report;
         end
         continue;
       end
-      if (m == null || m.killed || m.stop_cycle >= 0 || rec_kill_now[r]) continue;
+      if (m == null || m.killed || m.retired || m.stop_cycle >= 0 || rec_kill_now[r]) continue;
       // Aim some kills at the cycle in which the record's next piece is decided
       if ((($urandom_range(
               999

@@ -64,6 +64,8 @@ class mau_record_model;
   bit interrupted;
   bit trapped;
   bit restopped;
+  bit retired;
+  longint retire_cycle;
   longint stop_cycle;
   int stop;
   int release_limit;
