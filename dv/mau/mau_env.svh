@@ -223,6 +223,9 @@ class mau_env;
         sb.resets++;
         $display("cycle %0d: reset with %0d instructions in flight", cycle, vcu.entries.size());
       end
+      if (out.instr_ready !== 1'b0 || out.opnd_ready !== 1'b0 || out.tlb_req_valid !== 1'b0
+          || out.xlate_valid !== '0 || out.mem_valid !== 1'b0)
+        sb.fail("a ready or valid output is high in a reset cycle");
       vcu.reset();
       tlb.reset();
       mem.reset();

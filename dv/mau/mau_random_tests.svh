@@ -57,9 +57,11 @@ class mau_reset_midtraffic_test extends mau_test;
       while (env.vcu.entries.size() < 2 && env.vcu.generated < env.knobs.num_ops) env.wait_cycles(1);
       env.assert_reset(urange(1, 4));
       while (env.reset_left > 0) env.wait_cycles(1);
-      first_after_reset = env.cycle + 1;
-      env.vcu.pending.push_front(env.random_op());
-      env.vcu.pending[0].vstart = 0;
+      first_after_reset = env.cycle;
+      first = env.random_op();
+      first.vstart = 0;
+      if (first.evl == 0) first.evl = 1;
+      env.vcu.dispatch_now(first);
     end
     env.wait_idle();
   endtask
@@ -67,6 +69,7 @@ class mau_reset_midtraffic_test extends mau_test;
   // The instruction queued before the reset ends is presented in the first cycle after it
   int first_after_reset = -1;
   int presented;
+  mau_op first;
 
   virtual function void drive(mau_env env, ref mau_in_t in);
     if (env.cycle == first_after_reset) begin

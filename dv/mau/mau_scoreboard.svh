@@ -11,7 +11,6 @@ class mau_scoreboard;
   int max_printed = 30;
   string first_failure;
   bit stop_requested;
-  bit paddr_block_aligned;
 
   // Counts
   int reports;
@@ -68,6 +67,9 @@ class mau_scoreboard;
     if (window) begin
       window_reports++;
       kill_report_late = max2(kill_report_late, cycle - op.kill_cycle);
+      if (cycle - op.kill_cycle > 2)
+        fail($sformatf("report %s for killed %s %0d cycles after the broadcast, later than 2", what, op.name(),
+                       cycle - op.kill_cycle));
     end
     if (!op.accepted || op.intake_cycle >= cycle) begin
       fail($sformatf("report %s for %s before the intake took it", what, op.name()));
@@ -81,6 +83,7 @@ class mau_scoreboard;
     if (x.fault) begin
       int e = int'(x.lo);
       fault_reports++;
+      if (x.hi != x.lo) fail($sformatf("report %s for %s has hi %0d, not lo", what, op.name(), x.hi));
       if (e < op.vstart || e >= op.evl) begin
         fail($sformatf("report %s for %s outside [vstart, evl)", what, op.name()));
         return;
@@ -99,6 +102,8 @@ class mau_scoreboard;
         fail($sformatf("report %s for %s outside [vstart, evl)", what, op.name()));
         return;
       end
+      if (x.cause != '0 || x.tval != '0)
+        fail($sformatf("report %s for %s carries cause %0d tval %h, not 0", what, op.name(), x.cause, x.tval));
       for (int e = int'(x.lo); e <= int'(x.hi); e++) begin
         if (op.reported[e]) fail($sformatf("report %s for %s repeats element %0d", what, op.name(), e));
         else if (op.elem_fault[e])
@@ -113,15 +118,9 @@ class mau_scoreboard;
     if (!window) vcu.take_report(op, x);
   endfunction
 
-  function logic [PA_W-1:0] expected_paddr(mau_piece_t p, logic [BLOCK_BYTES-1:0] bytes);
-    logic [VA_W-1:0] vaddr = {p.vblock[BLOCK_ADDR_W-1:0], BLOCK_W'(0)};
-    if (!paddr_block_aligned)
-      for (int b = 0; b < BLOCK_BYTES; b++)
-        if (bytes[b]) begin
-          vaddr[BLOCK_W-1:0] = BLOCK_W'(b);
-          break;
-        end
-    return map.paddr(vaddr);
+  // Physical address of the piece's block
+  function logic [PA_W-1:0] expected_paddr(mau_piece_t p);
+    return map.paddr({p.vblock[BLOCK_ADDR_W-1:0], BLOCK_W'(0)});
   endfunction
 
   // One memory access: find its instruction, then check it against the next owed piece
@@ -175,13 +174,15 @@ class mau_scoreboard;
     p = op.pieces[k];
     bytes = op.issue_bytes(k, cycle);
     if (bytes != p.bytes) trimmed_accesses++;
-    if (a.store != op.store || a.bytes != bytes || a.paddr != expected_paddr(p, bytes)
+    if (a.store != op.store || a.bytes != bytes || a.paddr != expected_paddr(p)
         || int'(a.elem) != op.lowest_elem(p, bytes) || int'(a.field) != op.first_field(p, bytes)
-        || (op.fault_elem == op.evl && !op.stopped && a.last != p.last))
+        || (a.last && !p.last) || (op.fault_elem == op.evl && !op.stopped && a.last != p.last))
       fail($sformatf("access %s for %s, expected piece %0d of %0d: %s paddr %h bytes %h elem %0d field %0d%s",
                      seen, op.name(), k, op.pieces.size(), op.store ? "store" : "load",
-                     expected_paddr(p, bytes), bytes, op.lowest_elem(p, bytes), op.first_field(p, bytes),
+                     expected_paddr(p), bytes, op.lowest_elem(p, bytes), op.first_field(p, bytes),
                      p.last ? " last" : ""));
+    if (op.stopped && cycle == op.stop_cycle)
+      fail($sformatf("access %s for %s in the cycle of its stop notice, which withdraws it", seen, op.name()));
     if (op.store && op.highest_elem(p, bytes) >= op.release_at(cycle))
       fail($sformatf("store access %s for %s reaches element %0d at release limit %0d", seen, op.name(),
                      op.highest_elem(p, bytes), op.release_at(cycle)));

@@ -24,6 +24,8 @@ class mau_tlb_model;
   bit outstanding[NUM_LOOKUPS];
   bit known_pages[logic [VPN_W-1:0]];
   bit ready_now;
+  bit offered;
+  tlb_req_t offer;
 
   // Figures: every request and response with its cycle
   int requests;
@@ -44,6 +46,7 @@ class mau_tlb_model;
 
   function void reset();
     owed.delete();
+    offered = 1'b0;
     foreach (outstanding[i]) outstanding[i] = 1'b0;
   endfunction
 
@@ -77,6 +80,10 @@ class mau_tlb_model;
           break;
         end
     end
+    if (offered)
+      sb.check(out.tlb_req_valid === 1'b1 && out.tlb_req === offer, "TLB request withdrawn or changed before it was taken");
+    offered = out.tlb_req_valid === 1'b1 && in.tlb_req_ready !== 1'b1;
+    offer = out.tlb_req;
     if (out.tlb_req_valid === 1'b1 && in.tlb_req_ready === 1'b1) accept(out.tlb_req);
   endfunction
 

@@ -24,7 +24,8 @@ class mau_vcu_model;
   mau_op beat_op[$];
   logic [VLEN-1:0] beat_data[$];
   bit beat_presenting;
-  bit present_killed;
+  bit foreign_instr;
+  bit foreign_beat;
 
   // Notices for the next cycle
   bit kill_next;
@@ -131,6 +132,8 @@ class mau_vcu_model;
 
   // Drive this cycle's instruction, beat and notices
   function void drive(ref mau_in_t in);
+    foreign_instr = 1'b0;
+    foreign_beat = 1'b0;
     in.instr_valid = 1'b0;
     in.instr = random_mau_instr_t();
     in.opnd_valid = 1'b0;
@@ -144,7 +147,7 @@ class mau_vcu_model;
       in.instr = instr_q[0].payload();
       instr_q[0].presented_once = 1'b1;
     end
-    if (beat_op.size() > 0 && cycle > beat_op[0].disp_cycle
+    if (beat_op.size() > 0 && beat_op[0].accepted && cycle > beat_op[0].intake_cycle
         && (beat_presenting || !chance(knobs.opnd_gap_pct))) begin
       beat_presenting = 1'b1;
       in.opnd_valid = 1'b1;
@@ -166,7 +169,7 @@ class mau_vcu_model;
 
   // Transfers of the cycle and the sources' view of the kill
   function void observe(mau_in_t in, mau_out_t out);
-    if (in.instr_valid === 1'b1 && out.instr_ready === 1'b1) begin
+    if (in.instr_valid === 1'b1 && out.instr_ready === 1'b1 && !foreign_instr) begin
       mau_op op = instr_q.pop_front();
       instr_presenting = 1'b0;
       op.accepted = !(op.killed && op.kill_cycle == cycle);
@@ -174,7 +177,7 @@ class mau_vcu_model;
       if (op.accepted) intake_order.push_back(op);
       instrs++;
     end
-    if (in.opnd_valid === 1'b1 && out.opnd_ready === 1'b1) begin
+    if (in.opnd_valid === 1'b1 && out.opnd_ready === 1'b1 && !foreign_beat) begin
       mau_op op = beat_op.pop_front();
       void'(beat_data.pop_front());
       op.beats_left--;
@@ -378,12 +381,16 @@ class mau_vcu_model;
     return kill_from(urange(first, entries.size() - 1), next);
   endfunction
 
-  // Interrupt point: a resolved memory entry with no released store younger than it
+  // Interrupt point: the youngest entry that has written, which no released store follows.
+  // A load has written once it has a granted group, and it stops after its highest one; a store
+  // stops at its release limit. When nothing has written the head stops at its vstart and is
+  // killed with the rest.
   function void random_interrupt(int next);
     int candidates[$];
     int youngest_written = -1;
     mau_op y;
-    int stop;
+    int stop = -1;
+    bit after;
     foreach (entries[i]) begin
       if (entries[i].stopped) return;
       if (!entries[i].phantom && entries[i].store && entries[i].release_limit > entries[i].vstart)
@@ -392,30 +399,37 @@ class mau_vcu_model;
     foreach (entries[i]) begin
       mau_op op = entries[i];
       if (i < youngest_written || !op.resolved || op.phantom || !op.has_elements()) continue;
-      if (op.store && op.release_limit >= op.evl) continue;
       if (i != 0 && (op.store ? op.release_limit : op.frontier) <= op.vstart) continue;
       candidates.push_back(i);
     end
     if (candidates.size() == 0) return;
     y = entries[candidates[urange(0, candidates.size() - 1)]];
-    if (y.store) stop = y.release_limit;
-    else stop = urange(y.vstart, min2(y.frontier, y.evl - 1));
+    irq_kill_head = (y.store ? y.release_limit : y.frontier) <= y.vstart;
+    if (irq_kill_head) begin
+      stop = y.vstart;
+    end else if (y.store) begin
+      stop = y.release_limit;
+    end else begin
+      int per = 32 / y.eb();
+      int groups[$];
+      for (int g = y.vstart / per; (g + 1) * per <= y.frontier; g++) groups.push_back(g);
+      if (groups.size() > 0) stop = (groups[urange(0, groups.size() - 1)] + 1) * per;
+    end
+    after = stop < 0 || stop >= y.evl;
     irq_next = 1'b1;
     irq_payload = '0;
     irq_payload.stag = SCALAR_TAG_W'(y.seq);
     irq_payload.tag = y.tag;
-    irq_payload.vstart = VSTART_W'(stop);
-    irq_kill_head = 1'b0;
-
-    // Nothing written yet: the head stops at its vstart and is killed with the rest
-    if (entries[0] == y && stop == y.vstart && (!y.store || y.release_limit == y.vstart) && chance(50))
-      irq_kill_head = 1'b1;
-    y.answered = 1'b1;
-    y.answer_cycle = next;
-    y.stopped = 1'b1;
-    y.stop = stop;
-    y.stop_cycle = next;
-    y.stop_kind = ANS_INTR;
+    irq_payload.after = after;
+    irq_payload.vstart = after ? '0 : VSTART_W'(stop);
+    if (!after) begin
+      y.answered = 1'b1;
+      y.answer_cycle = next;
+      y.stopped = 1'b1;
+      y.stop = stop;
+      y.stop_cycle = next;
+      y.stop_kind = ANS_INTR;
+    end
     irq_point = y;
     irq_kill_due = next + 1;
     interrupts++;
@@ -457,7 +471,6 @@ class mau_vcu_model;
       return;
     if (op == decided || op == irq_point) return;
     if (!op.phantom) begin
-      if (op.beats_left > 0) return;
       if (op.store && op.has_elements() && op.release_limit < op.end_elem()) return;
       if (!op.store && op.accesses_left(cycle) > 0) return;
     end
@@ -486,10 +499,19 @@ class mau_vcu_model;
   endfunction
 
   function void plan_dispatch(int next);
-    mau_op op;
     if (entries.size() >= NUM_ENTRIES || pending.size() == 0) return;
     if (!pending[0].phantom && chance(knobs.dispatch_gap_pct)) return;
-    op = pending.pop_front();
+    dispatch(pending.pop_front(), next);
+  endfunction
+
+  // Dispatch in the last reset cycle, so that the instruction is presented in the first cycle after it
+  function void dispatch_now(mau_op op);
+    cycle--;
+    dispatch(op, cycle + 1);
+    cycle++;
+  endfunction
+
+  function void dispatch(mau_op op, int next);
     op.tag = vcu_tag_t'(next_tag);
     next_tag = (next_tag + 1) % NUM_ENTRIES;
     op.dispatched = 1'b1;
