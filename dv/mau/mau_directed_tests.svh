@@ -306,6 +306,43 @@ class mau_m5_kill_load_in_flight_test extends mau_directed_test;
   endfunction
 endclass
 
+// M6: a gather alternating between an answered page and a missing one
+class mau_m6_gather_latency_test extends mau_directed_test;
+  `mau_register_test(mau_m6_gather_latency_test, "mau_m6_gather_latency")
+
+  virtual function void setup(mau_env env);
+    env.fast_ports();
+  endfunction
+
+  virtual task run(mau_env env);
+    int worst = -1;
+    for (int round = 0; round < 6; round++) begin
+      int n = round * 4;
+      int answer;
+      int cycles[$];
+      mau_op op = make(round % 2, MEM_INDEXED, EEW_64, 16, page(n), round < 4 ? 1 : 2);
+      op.idx_eew = EEW_16;
+
+      // Even elements on an answered page, odd ones on a page answered 30 cycles late
+      env.map.set_delay(vpn(n + 1), 30);
+      for (int i = 0; i < 16; i++) op.index[i] = VA_W'(i % 2 ? 4096 + i * 16 : i * 16);
+      void'(send(env, op));
+      expect_stop(op, ANS_NONE);
+      wait_done(env, op);
+
+      // First two by t + 2, then two a cycle
+      answer = env.tlb.response_cycles[vpn(n + 1)];
+      for (int i = 1; i < 16; i += 2) cycles.push_back(op.report_cycle[i]);
+      cycles.sort();
+      foreach (cycles[k]) worst = max2(worst, cycles[k] - (answer + 2 + k / 2));
+      $display("cycle %0d: %s answered in cycle %0d, reports in cycles %p", env.cycle, op.name(), answer, cycles);
+    end
+    $display("figure: TLB answer to its reports: at most %0d cycles behind two by t + 2, then two a cycle (target 0)",
+             worst);
+    env.sb.check(worst <= 0, $sformatf("reports after an answer came up to %0d cycles late", worst));
+  endtask
+endclass
+
 // M7: a kill of an indexed instruction in mid-beats, and an early fault with beats still to come
 class mau_m7_kill_mid_beats_test extends mau_directed_test;
   `mau_register_test(mau_m7_kill_mid_beats_test, "mau_m7_kill_mid_beats")
