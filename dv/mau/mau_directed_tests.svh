@@ -124,6 +124,10 @@ class mau_m1_flush_full_intake_test extends mau_directed_test;
       wait_done(env, reuse);
     end
   endtask
+
+  virtual function void extra_check(mau_env env);
+    env.sb.check(env.vcu.killed_instr_presented > 0, "no killed instruction was presented in its broadcast cycle");
+  endfunction
 endclass
 
 // M2: a kill while a lookup is owed, the tag reused by a store with releases and a trap,
@@ -363,7 +367,7 @@ class mau_m7_kill_mid_beats_test extends mau_directed_test;
       env.knobs.opnd_gap_pct = 60;
       op = send(env, gather(round * 10, 32, round % 2));
       next = send(env, gather(round * 10 + 4, 16));
-      while (op.beats_left > 8 - round) env.wait_cycles(1);
+      for (int i = 0; i < 400 && !(op.accepted && op.beats_left <= 6 - round); i++) env.wait_cycles(1);
       env.knobs.opnd_gap_pct = 0;
       $display("cycle %0d: %0d beats of %s left; flush it", env.cycle, op.beats_left, op.name());
       env.vcu.flush_from = op;
@@ -394,6 +398,7 @@ class mau_m7_kill_mid_beats_test extends mau_directed_test;
   virtual function void extra_check(mau_env env);
     env.sb.check(env.sb.kill_report_late <= 2,
                  $sformatf("a report for a killed tag came %0d cycles after the broadcast", env.sb.kill_report_late));
+    env.sb.check(env.vcu.killed_beat_presented > 0, "no beat of a killed tag was presented in its broadcast cycle");
   endfunction
 endclass
 

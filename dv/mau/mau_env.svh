@@ -20,8 +20,8 @@ class mau_env;
   int last_progress;
   int quiet_needed = 30;
   int quiet;
-  logic [MAU_ERR_W-1:0] expected_errors;
-  logic [MAU_ERR_W-1:0] seen_errors;
+  logic [MAU_ERR_W-1:0] expected_errors = '0;
+  logic [MAU_ERR_W-1:0] seen_errors = '0;
   bit trace;
 
   function new(mau_test test);
@@ -159,6 +159,7 @@ class mau_env;
 
     // Addresses in a small window of pages, so pages repeat and faults recur
     page = urange(0, knobs.pages - 1);
+    op.stride = rand64();
     op.base = 64'h4000_0000 + VA_W'(page) * 4096 + VA_W'(urange(0, 4095) & ~(op.eb() - 1));
     if (chance(knobs.misalign_pct) && op.eb() > 1) op.base[0] = 1'b1;
     if (op.mode == MEM_STRIDED) begin
@@ -305,8 +306,9 @@ class mau_env;
     $display("stats: VCU dispatched %0d, events %0d (traps %0d, trims %0d), flushes %0d, interrupts %0d, kills %0d of %0d instructions, releases %0d, retirements %0d, retire and kill of one tag in a cycle %0d",
              vcu.dispatched, vcu.events, vcu.traps, vcu.trims, vcu.flushes, vcu.interrupts, vcu.kills,
              vcu.killed_ops, vcu.releases, vcu.retirements, vcu.retire_kill_same_cycle);
-    $display("stats: TLB requests %0d responses %0d, beats %0d, loads returned %0d dropped %0d",
-             tlb.requests, tlb.responses, vcu.beats, mem.returned, mem.dropped);
+    $display("stats: TLB requests %0d responses %0d, beats %0d, loads returned %0d dropped %0d, killed tags presented in the broadcast cycle: instructions %0d beats %0d",
+             tlb.requests, tlb.responses, vcu.beats, mem.returned, mem.dropped, vcu.killed_instr_presented,
+             vcu.killed_beat_presented);
     $display("figure: latest report for a killed tag %0d cycles after the broadcast (target 2, -1 when none came)",
              sb.kill_report_late);
     return sb.verdict();

@@ -64,6 +64,8 @@ class mau_vcu_model;
   int beats;
   int instrs;
   int retire_kill_same_cycle;
+  int killed_instr_presented;
+  int killed_beat_presented;
 
   function new(mau_knobs knobs, mau_scoreboard sb, mau_ref_model model, mau_tlb_model tlb);
     this.knobs = knobs;
@@ -187,6 +189,8 @@ class mau_vcu_model;
 
     // Sources drop killed tags from the next cycle
     if (in.kill_valid === 1'b1) begin
+      if (in.instr_valid && !foreign_instr && in.kill_mask[in.instr.tag]) killed_instr_presented++;
+      if (in.opnd_valid && !foreign_beat && in.kill_mask[in.opnd.tag]) killed_beat_presented++;
       for (int i = instr_q.size() - 1; i >= 0; i--)
         if (in.kill_mask[instr_q[i].tag] && instr_q[i].killed) begin
           if (i == 0) instr_presenting = 1'b0;
