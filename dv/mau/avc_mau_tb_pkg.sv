@@ -13,6 +13,7 @@ package avc_mau_tb_pkg;
   `include "mau_tlb_model.svh"
   `include "mau_mem_model.svh"
   `include "mau_vcu_model.svh"
+  `include "mau_vcu_follower.svh"
   `include "mau_test.svh"
   `include "mau_env.svh"
   `include "mau_random_tests.svh"

@@ -24,7 +24,8 @@ class mau_env;
   logic [MAU_ERR_W-1:0] seen_errors = '0;
   bit trace;
 
-  function new(mau_test test);
+  // The follower takes its VCU side from a real VCU
+  function new(mau_test test, bit follower = 1'b0);
     this.test = test;
     current = this;
     knobs = new();
@@ -34,7 +35,12 @@ class mau_env;
     sb = new(map);
     tlb = new(map, sb);
     mem = new(sb);
-    vcu = new(knobs, sb, model, tlb);
+    if (follower) begin
+      mau_vcu_follower follow = new(knobs, sb, model, tlb);
+      vcu = follow;
+    end else begin
+      vcu = new(knobs, sb, model, tlb);
+    end
     sb.vcu = vcu;
     trace = $test$plusargs("TRACE");
     apply_knobs();
@@ -73,7 +79,7 @@ class mau_env;
 
   function int owed_accesses();
     int left = 0;
-    foreach (vcu.intake_order[i]) left += vcu.intake_order[i].accesses_left(cycle);
+    foreach (vcu.intake_order[i]) left += vcu.intake_order[i].accesses_owed(cycle);
     return left;
   endfunction
 
@@ -127,7 +133,6 @@ class mau_env;
         + knobs.weight_whole + knobs.weight_mask;
     int pick = urange(0, total - 1);
     int max_evl;
-    int page;
     if ((pick -= knobs.weight_unit) < 0) op.mode = MEM_UNIT;
     else if ((pick -= knobs.weight_strided) < 0) op.mode = MEM_STRIDED;
     else if ((pick -= knobs.weight_indexed) < 0) op.mode = MEM_INDEXED;
@@ -152,6 +157,14 @@ class mau_env;
       end
     endcase
     if (chance(knobs.vstart_pct)) op.vstart = urange(0, min2(255, op.evl + 2));
+    fill_addresses(op);
+    if (chance(knobs.phantom_pct)) void'(arith());
+    return op;
+  endfunction
+
+  // Mask, base, stride and indices for an instruction of a given shape
+  function void fill_addresses(mau_op op);
+    int page;
     if (op.masked) begin
       int density = urange(10, 95);
       for (int i = 0; i < VLEN; i++) op.mask[i] = chance(density);
@@ -180,8 +193,6 @@ class mau_env;
         if (chance(knobs.misalign_pct) && op.eb() > 1) op.index[i][0] = 1'b1;
       end
     end
-    if (chance(knobs.phantom_pct)) void'(arith());
-    return op;
   endfunction
 
   // Inputs for this cycle; reset cycles get random inputs

@@ -19,6 +19,9 @@ class mau_op;
   logic [VLEN-1:0] mask = '1;
   logic [VA_W-1:0] index[MAX_ELEMS];
 
+  // Scalar tag when a real VCU dispatched it
+  int stag = -1;
+
   // An arithmetic entry of the VCU that never reaches the MAU
   bit phantom;
 
@@ -196,12 +199,19 @@ class mau_op;
     return abandoned || (killed && c >= kill_cycle);
   endfunction
 
-  // Accesses still owed in cycle c
+  // Accesses still owed in cycle c; a load that retires owes none when its data is not modelled
+  static bit load_ends_at_retire;
+
   function int accesses_left(int c);
     int left = 0;
     if (dead_at(c) || !accepted) return 0;
     for (int k = next_piece; k < first_fault_piece; k++) if (issue_bytes(k, c) != '0) left++;
     return left;
+  endfunction
+
+  function int accesses_owed(int c);
+    if (load_ends_at_retire && !store && retired && c >= retire_cycle) return 0;
+    return accesses_left(c);
   endfunction
 
   // Elements in [vstart, limit) not reported yet

@@ -162,9 +162,9 @@ class mau_scoreboard;
     foreach (vcu.intake_order[i]) begin
       mau_op older = vcu.intake_order[i];
       if (older == op) break;
-      if (!older.access_closed && older.accesses_left(cycle) > 0)
+      if (!older.access_closed && older.accesses_owed(cycle) > 0)
         fail($sformatf("access %s for %s passes %s, which still owes %0d accesses", seen, op.name(), older.name(),
-                       older.accesses_left(cycle)));
+                       older.accesses_owed(cycle)));
       older.access_closed = 1'b1;
     end
 
@@ -202,8 +202,8 @@ class mau_scoreboard;
       mau_op op = vcu.all_ops[i];
       int limit;
       if (!op.accepted || op.abandoned || op.killed) continue;
-      if (op.accesses_left(cycle) > 0)
-        fail($sformatf("%s never issued %0d accesses from piece %0d", op.name(), op.accesses_left(cycle),
+      if (op.accesses_owed(cycle) > 0)
+        fail($sformatf("%s never issued %0d accesses from piece %0d", op.name(), op.accesses_owed(cycle),
                        op.next_piece));
       limit = op.stopped ? op.stop : op.evl;
       if (op.unreported(limit) != "")

@@ -84,7 +84,7 @@ class mau_vcu_model;
     pending.push_back(op);
   endfunction
 
-  function void reset();
+  virtual function void reset();
     foreach (all_ops[i])
       if (!all_ops[i].killed && (!all_ops[i].retired || all_ops[i].accesses_left(cycle) > 0))
         all_ops[i].abandoned = 1'b1;
@@ -229,7 +229,7 @@ class mau_vcu_model;
   endfunction
 
   // Decisions of cycle c, sent in c + 1
-  function void plan();
+  virtual function void plan();
     int next = cycle + 1;
     bit killing = 1'b0;
     kill_next = 1'b0;
@@ -565,7 +565,8 @@ class mau_vcu_model;
       if ((op.killed && cycle > op.kill_cycle + KILL_DRAIN) || (op.retired && op.accesses_left(cycle) == 0))
         live.delete(i);
     end
-    while (intake_order.size() > 0 && intake_order[0].accesses_left(cycle) == 0
+    while (intake_order.size() > 0 && intake_order[0].accesses_owed(cycle) == 0
+           && (intake_order[0].accesses_left(cycle) == 0 || intake_order[0].access_closed)
            && (intake_order[0].retired || intake_order[0].dead_at(cycle)))
       void'(intake_order.pop_front());
   endfunction
