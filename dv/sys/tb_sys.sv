@@ -1,0 +1,192 @@
+// VCU and memory address unit system testbench
+
+`timescale 1ns / 1ps
+
+module tb_sys;
+  import avc_pkg::*;
+  import avc_mau_pkg::*;
+  import avc_sys_vcu_pkg::*;
+  import avc_mau_tb_pkg::*;
+  import avc_sys_pkg::*;
+
+  localparam realtime HALF_PERIOD = 1.25ns;
+
+  logic clk = 1'b1;
+  avc_in_t vcu_in;
+  avc_out_t vcu_out;
+  mau_in_t mau_in;
+  mau_out_t mau_out;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // Commit logic
+  avc_vcu dut (
+    .i_clk(clk),
+    .i_rst_n(vcu_in.rst_n),
+    .i_test_en(vcu_in.test_en),
+    .i_disp_valid(vcu_in.disp_valid),
+    .i_disp(vcu_in.disp),
+    .o_disp_ready(vcu_out.disp_ready),
+    .o_disp_tag(vcu_out.disp_tag),
+    .i_resolve_valid(vcu_in.resolve_valid),
+    .i_resolve_stag(vcu_in.resolve_stag),
+    .i_flush_valid(vcu_in.flush_valid),
+    .i_flush_stag(vcu_in.flush_stag),
+    .i_wr_req_valid(vcu_in.wr_req_valid),
+    .i_wr_req(vcu_in.wr_req),
+    .o_wr_grant(vcu_out.wr_grant),
+    .o_wr_elem_limit(vcu_out.wr_elem_limit),
+    .i_cpl_valid(vcu_in.cpl_valid),
+    .i_cpl(vcu_in.cpl),
+    .i_xlate_valid(vcu_in.xlate_valid),
+    .i_xlate(vcu_in.xlate),
+    .o_ans_valid(vcu_out.ans_valid),
+    .o_ans_stag(vcu_out.ans_stag),
+    .o_ans_event_valid(vcu_out.ans_event_valid),
+    .o_ans_event(vcu_out.ans_event),
+    .o_ret_valid(vcu_out.ret_valid),
+    .o_ret(vcu_out.ret),
+    .o_kill_valid(vcu_out.kill_valid),
+    .o_kill_mask(vcu_out.kill_mask),
+    .o_rel_valid(vcu_out.rel_valid),
+    .o_rel(vcu_out.rel),
+    .o_chain_live(vcu_out.chain_live),
+    .o_chain_groups(vcu_out.chain_groups),
+    .i_flagq_valid(vcu_in.flagq_valid),
+    .i_flagq_stag(vcu_in.flagq_stag),
+    .o_flagq_settled(vcu_out.flagq_settled),
+    .i_irq_pending(vcu_in.irq_pending),
+    .o_irq_accept_valid(vcu_out.irq_accept_valid),
+    .o_irq_accept(vcu_out.irq_accept),
+    .i_wake_valid(vcu_in.wake_valid),
+    .i_wake(vcu_in.wake),
+    .o_fu_ce_req(vcu_out.fu_ce_req),
+    .i_fu_ce_ack(vcu_in.fu_ce_ack),
+    .o_lane_ce_req(vcu_out.lane_ce_req),
+    .i_lane_ce_ack(vcu_in.lane_ce_ack),
+    .o_err_status(vcu_out.err_status)
+  );
+
+  // Memory address unit
+  avc_mau mau (
+    .i_clk(clk),
+    .i_rst_n(mau_in.rst_n),
+    .i_test_en(mau_in.test_en),
+    .i_instr_valid(mau_in.instr_valid),
+    .i_instr(mau_in.instr),
+    .o_instr_ready(mau_out.instr_ready),
+    .i_opnd_valid(mau_in.opnd_valid),
+    .i_opnd(mau_in.opnd),
+    .o_opnd_ready(mau_out.opnd_ready),
+    .o_tlb_req_valid(mau_out.tlb_req_valid),
+    .o_tlb_req(mau_out.tlb_req),
+    .i_tlb_req_ready(mau_in.tlb_req_ready),
+    .i_tlb_rsp_valid(mau_in.tlb_rsp_valid),
+    .i_tlb_rsp(mau_in.tlb_rsp),
+    .o_xlate_valid(mau_out.xlate_valid),
+    .o_xlate(mau_out.xlate),
+    .i_kill_valid(mau_in.kill_valid),
+    .i_kill_mask(mau_in.kill_mask),
+    .i_ans_event_valid(mau_in.ans_event_valid),
+    .i_ans_event(mau_in.ans_event),
+    .i_irq_accept_valid(mau_in.irq_accept_valid),
+    .i_irq_accept(mau_in.irq_accept),
+    .i_rel_valid(mau_in.rel_valid),
+    .i_rel(mau_in.rel),
+    .i_ret_valid(mau_in.ret_valid),
+    .i_ret(mau_in.ret),
+    .o_mem_valid(mau_out.mem_valid),
+    .o_mem(mau_out.mem),
+    .i_mem_ready(mau_in.mem_ready),
+    .o_err_status(mau_out.err_status)
+  );
+
+  // Join the two sides: the VCU's notices feed the memory address unit, its reports the VCU
+  function automatic void join_ports();
+    mau_in.rst_n = vcu_in.rst_n;
+    mau_in.kill_valid = vcu_out.kill_valid;
+    mau_in.kill_mask = vcu_out.kill_mask;
+    mau_in.ans_event_valid = vcu_out.ans_event_valid;
+    mau_in.ans_event = vcu_out.ans_event;
+    mau_in.irq_accept_valid = vcu_out.irq_accept_valid;
+    mau_in.irq_accept = vcu_out.irq_accept;
+    mau_in.rel_valid = vcu_out.rel_valid;
+    mau_in.rel = vcu_out.rel;
+    mau_in.ret_valid = vcu_out.ret_valid;
+    mau_in.ret = vcu_out.ret;
+  endfunction
+
+  // Test selection and the cycle loop
+  initial begin
+    string name;
+    avc_test test;
+    avc_sys_test sys;
+    avc_env env;
+    mau_env menv;
+    avc_sys_mau_test mtest;
+    mau_vcu_follower follower;
+    avc_instr accepted;
+    bit done;
+
+    mtest = new();
+    if (!$value$plusargs("TEST=%s", name)) name = "sys_random_mix";
+    test = avc_test_registry::get(name);
+    if (test == null || !$cast(sys, test)) $fatal(1, "TEST FAILED: unknown system test %s", name);
+    mtest.name = name;
+    env = new(test);
+    menv = new(mtest, 1'b1);
+    sys.configure_mau(menv);
+    menv.reset_left = 0;
+    mau_op::load_ends_at_retire = 1'b1;
+    void'($cast(follower, menv.vcu));
+
+    // Hold reset from time 0
+    vcu_in = '0;
+    mau_in = '0;
+    env.drive(vcu_in);
+    menv.drive(mau_in);
+    join_ports();
+
+    fork
+      begin
+        env.wait_reset_done();
+        test.run(env);
+        env.wait_idle();
+        while (menv.busy()) @(env.cycle_done);
+        env.wait_cycles(30);
+        done = 1'b1;
+      end
+    join_none
+
+    forever begin
+      @(negedge clk);
+      accepted = (vcu_in.rst_n === 1'b1 && vcu_in.disp_valid === 1'b1 && vcu_out.disp_ready === 1'b1) ?
+          env.scalar.current : null;
+      env.observe(vcu_in, vcu_out);
+
+      // The VCU's notices name instructions from before this cycle's dispatch
+      if (vcu_in.rst_n === 1'b1) begin
+        follower.cycle = menv.cycle;
+        follower.follow(vcu_out.ret_valid, vcu_out.ret, vcu_out.kill_valid, vcu_out.kill_mask,
+                        vcu_out.ans_event_valid, vcu_out.ans_event, vcu_out.irq_accept_valid,
+                        vcu_out.irq_accept, vcu_out.rel_valid, vcu_out.rel);
+        if (accepted != null && accepted.is_memory())
+          follower.dispatched_now(sys_op(menv, accepted), vcu_out.disp_tag, accepted.stag);
+      end
+      menv.observe(mau_in, mau_out);
+      if (done || env.stop || menv.stop) break;
+      @(posedge clk);
+      #(HALF_PERIOD / 4);
+      env.drive(vcu_in);
+      menv.drive(mau_in);
+      join_ports();
+      #(HALF_PERIOD / 8);
+      vcu_in.xlate_valid = mau_out.xlate_valid;
+      vcu_in.xlate = mau_out.xlate;
+      #(HALF_PERIOD / 8);
+      mau_in.mem_ready = menv.mem_ready(mau_in, mau_out);
+    end
+    if (env.finish() & menv.finish()) $display("system: both scoreboards clean");
+    $finish;
+  end
+endmodule
