@@ -125,11 +125,15 @@ module tb_sys;
     mau_env menv;
     avc_sys_mau_test mtest;
     mau_vcu_follower follower;
+    sys_load_return loads;
     avc_instr accepted;
+    mau_op op;
     bit done;
+    bit vcu_clean;
+    bit mau_clean;
 
     mtest = new();
-    if (!$value$plusargs("TEST=%s", name)) name = "sys_random_mix";
+    if (!$value$plusargs("TEST=%s", name)) name = "sys_random_mem";
     test = avc_test_registry::get(name);
     if (test == null || !$cast(sys, test)) $fatal(1, "TEST FAILED: unknown system test %s", name);
     mtest.name = name;
@@ -137,8 +141,12 @@ module tb_sys;
     menv = new(mtest, 1'b1);
     sys.configure_mau(menv);
     menv.reset_left = 0;
-    mau_op::load_ends_at_retire = 1'b1;
+    loads = new();
+    loads.latency = menv.mem.return_latency;
     void'($cast(follower, menv.vcu));
+
+    // Loads owe every access up to their stop, because the load FU waits for the data
+    mau_op::load_ends_at_retire = 1'b0;
 
     // Hold reset from time 0
     vcu_in = '0;
@@ -170,23 +178,36 @@ module tb_sys;
         follower.follow(vcu_out.ret_valid, vcu_out.ret, vcu_out.kill_valid, vcu_out.kill_mask,
                         vcu_out.ans_event_valid, vcu_out.ans_event, vcu_out.irq_accept_valid,
                         vcu_out.irq_accept, vcu_out.rel_valid, vcu_out.rel);
-        if (accepted != null && accepted.is_memory())
-          follower.dispatched_now(sys_op(menv, accepted), vcu_out.disp_tag, accepted.stag);
+        if (accepted != null && accepted.is_memory() && sys.through_mau) begin
+          op = sys_op(menv, accepted);
+          follower.dispatched_now(op, vcu_out.disp_tag, accepted.stag);
+          if (accepted.op_class == FU_LOAD) loads.take(accepted, op);
+        end
+      end else begin
+        loads.reset();
       end
       menv.observe(mau_in, mau_out);
+      loads.observe(menv, mau_in, mau_out, menv.cycle - 1);
       if (done || env.stop || menv.stop) break;
       @(posedge clk);
       #(HALF_PERIOD / 4);
+      loads.hold(env.fu[FU_LOAD], menv.cycle);
       env.drive(vcu_in);
       menv.drive(mau_in);
       join_ports();
       #(HALF_PERIOD / 8);
-      vcu_in.xlate_valid = mau_out.xlate_valid;
-      vcu_in.xlate = mau_out.xlate;
+      if (sys.through_mau) begin
+        vcu_in.xlate_valid = mau_out.xlate_valid;
+        vcu_in.xlate = mau_out.xlate;
+      end
       #(HALF_PERIOD / 8);
       mau_in.mem_ready = menv.mem_ready(mau_in, mau_out);
     end
-    if (env.finish() & menv.finish()) $display("system: both scoreboards clean");
+    $display("system: %s", loads.counts());
+    sys.report(env, menv, loads);
+    vcu_clean = env.finish();
+    mau_clean = menv.finish();
+    if (vcu_clean && mau_clean) $display("system: both scoreboards clean");
     $finish;
   end
 endmodule
