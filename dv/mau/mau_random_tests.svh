@@ -34,10 +34,11 @@ class mau_random_kills_test extends mau_random_mix_test;
   endfunction
 
   virtual function void configure_more(mau_env env);
-    env.knobs.flush_pm = urange(5, 30);
-    env.knobs.irq_pm = urange(5, 30);
+    env.knobs.flush_pm = urange(3, 15);
+    env.knobs.irq_pm = urange(3, 15);
     env.knobs.fault_pct = urange(3, 10);
     env.knobs.misalign_pct = urange(1, 5);
+    env.knobs.weight_fof = urange(3, 8);
   endfunction
 endclass
 
