@@ -121,6 +121,89 @@ Top-level tests
 The translation tracker has a bench of its own, ``tb_xlate_track``, with its
 own model of the element bitmaps, the frontier and the fault record.
 
+Memory address unit tests
+-------------------------
+
+The memory address unit has a bench of its own, ``tb_mau`` in ``dv/mau``. Its
+reference model was written from the "Memory address unit" chapter of the
+interface specification without the RTL. From each instruction and a page map
+it computes every element's outcome (cleared, or the fault with its cause and
+tval) and the ordered list of pieces with their physical block, byte mask,
+element, field and last flag. The page map gives every page a random physical
+page, and a page may fault for loads and stores or for stores only, with a
+page fault or an access fault. The TLB model answers each request once, after
+one cycle or after a random miss latency, in any order. The memory port model
+applies backpressure and keeps loads in flight for 20 cycles, dropping the
+data of killed tags as the load return path does. A VCU model sends the
+notices by the VCU's rules: tags in order with roll-back on a kill, trap and
+trim events once a fault settles, kills with their drain window, scalar
+flushes of unresolved entries, interrupt accepts at the youngest entry that
+has written, release updates in age order and retire records. Its instruction
+and operand sources present a killed tag up to the broadcast cycle and never
+after it.
+
+The scoreboard takes reports in any order and merged. It checks that every
+element in ``[vstart, f)`` is reported cleared once and the lowest fault f
+once with its cause and tval, that an element above f is reported at most
+once with its own outcome, and that nothing is reported for a record after its
+stop notice or more than 2 cycles after its kill broadcast. It matches every
+access against the next owed piece of the oldest instruction with that tag,
+trimmed below a stop known in the cycle of the access, and fails an access
+that passes an older instruction which still owes one, a store byte at or
+above the release limit, and any access of a killed record from its broadcast
+cycle on. Every test also has a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+     - What they show
+   * - Review findings
+     - ``mau_m1_flush_full_intake``, ``mau_m2_kill_owed_lookup``,
+       ``mau_m3_segment_pages``, ``mau_m4_pmp_pages``,
+       ``mau_m5_kill_load_in_flight``, ``mau_m6_gather_latency``,
+       ``mau_m7_kill_mid_beats``
+     - One test for each finding M1 to M7 of the design review, as named in
+       its table
+   * - Faults
+     - ``mau_indexed_late_fault``, ``mau_fof_faults``
+     - A lower indexed fault answered after a higher one, and fault-only-first
+       with the fault at element 0, at a later element and below masked-off
+       elements
+   * - Shapes
+     - ``mau_modes``, ``mau_stride``, ``mau_vstart``
+     - Every memory mode and EEW with and without segments and masks,
+       negative and zero strides, vstart above 0 and at or above evl
+   * - Ordering and queues
+     - ``mau_store_release``, ``mau_full_queues``
+     - A store waiting for its release with a younger load behind it, and full
+       record, lookup slot and piece queues
+   * - Reset and errors
+     - ``mau_reset_first_cycle``, ``mau_reset_midtraffic``, ``mau_errors``
+     - Reset in mid-traffic with an instruction in the first cycle after it,
+       and every sticky error bit
+   * - Random
+     - ``mau_random_mix``, ``mau_random_kills``
+     - Random traffic on every port with backpressure, faults, flushes,
+       interrupts and knobs that change during the run
+   * - Figures
+     - ``mau_fig_streaming``, ``mau_fig_strided``, ``mau_fig_first_request``,
+       ``mau_fig_first_request_operands``, ``mau_fig_known_page``,
+       ``mau_m6_gather_latency``, ``mau_fig_kill_cutoff``
+     - The timing figures of the specification, printed by each test, which
+       fails when one is missed
+
+``tb_sys`` in ``dv/sys`` joins ``avc_vcu`` and ``avc_mau``. The VCU bench's
+scalar core, functional-unit and clock-gate models drive the VCU, the MAU's
+reports are the VCU's translation reports, and the VCU's notices drive the
+MAU. Both scoreboards run, the MAU's following the real VCU's dispatches and
+notices. The functional-unit models do not wait for load data, so a load can
+retire before its accesses, and the MAU scoreboard then no longer requires
+them. ``sys_random_mix``, ``sys_faults`` and ``sys_flush_irq`` run
+memory-heavy mixes with page and misalignment faults, flushes and
+interrupts.
+
 ``make replay`` runs bare-metal RVV programs under QEMU and replays their
 logged instruction streams and fault points into the block, which must match
 the logged vstart, vl, fflags and vxsat.
