@@ -42,6 +42,10 @@ class avc_sys_test extends avc_test;
     in.disp.idx_eew = instr.idx_eew;
   endfunction
 
+  // Change the addresses of a memory instruction before the reference model walks it
+  virtual function void shape_op(mau_env menv, mau_op op);
+  endfunction
+
   // Phase figures printed at the end
   virtual function void report(avc_env env, mau_env menv, sys_load_return loads);
   endfunction
@@ -79,7 +83,7 @@ class avc_sys_random_mem_test extends avc_sys_test;
   `avc_register_test(avc_sys_random_mem_test, "sys_random_mem")
 
   virtual function void more(avc_env env);
-    env.knobs.num_instrs = 700;
+    env.knobs.num_instrs = 800;
     env.knobs.weight_mac = urange(1, 3);
     env.knobs.weight_alu = urange(1, 3);
     env.knobs.weight_perm = urange(1, 2);
@@ -89,6 +93,11 @@ class avc_sys_random_mem_test extends avc_sys_test;
     env.knobs.flush_taken_pct = 30;
     env.knobs.irq_pct = 2;
     env.knobs.irq_busy_pct = 60;
+
+    // Hold the resumed copy until its stopped point retires, because the scalar core dispatches
+    // nothing younger than an interrupt point before it takes the interrupt. Loads that wait for
+    // their data keep a stopped point in the reserved slot long enough for the difference to show.
+    env.knobs.resume_wait_pct = 100;
     env.knobs.stall_cycles = 3000;
     env.knobs.max_cycles = 60000;
     fault_pct = urange(3, 6);
@@ -100,6 +109,35 @@ class avc_sys_random_mem_test extends avc_sys_test;
     menv.knobs.stall_cycles = 3000;
     menv.knobs.max_cycles = 60000;
     menv.knobs.masked_pct = urange(10, 40);
+  endfunction
+
+  // Pages above the random window, two for each crossing
+  int next_page;
+  int trim_setups;
+  int trap_setups;
+
+  // A contiguous access that crosses into a fresh faulting page traps or trims inside the
+  // instruction, which random pages do too rarely. Half the fault-only-first loads and a few
+  // other unit-stride accesses get one.
+  virtual function void shape_op(mau_env menv, mau_op op);
+    logic [VA_W-1:0] boundary;
+    int step = op.nf * op.eb();
+    int ahead;
+    if (!(op.mode inside {MEM_UNIT, MEM_FOF}) || op.evl - op.vstart < 2) return;
+    if (!chance(op.mode == MEM_FOF ? 50 : 8)) return;
+    boundary = 64'h6000_0000 + VA_W'(next_page + 1) * 4096;
+    next_page += 2;
+    ahead = urange(1, min2(op.evl - op.vstart - 1, 4096 / step));
+    op.base = boundary - VA_W'(ahead * step) - VA_W'(op.vstart * step);
+    menv.map.set(boundary[VA_W-1:PAGE_W] - 1, 1'b0);
+    menv.map.set(boundary[VA_W-1:PAGE_W], 1'b1, chance(40));
+    if (op.mode == MEM_FOF) trim_setups++;
+    else trap_setups++;
+  endfunction
+
+  virtual function void report(avc_env env, mau_env menv, sys_load_return loads);
+    $display("system: %0d fault-only-first loads and %0d other accesses cross into a faulting page",
+             trim_setups, trap_setups);
   endfunction
 endclass
 

@@ -180,12 +180,19 @@ module tb_sys;
                         vcu_out.irq_accept, vcu_out.rel_valid, vcu_out.rel);
         if (accepted != null && accepted.is_memory() && sys.through_mau) begin
           op = sys_op(menv, accepted);
+          sys.shape_op(menv, op);
           follower.dispatched_now(op, vcu_out.disp_tag, accepted.stag);
           if (accepted.op_class == FU_LOAD) loads.take(accepted, op);
         end
       end else begin
         loads.reset();
       end
+      if (menv.trace && mau_in.rst_n === 1'b1 && mau_in.instr_valid === 1'b1 && mau_out.instr_ready === 1'b1)
+        foreach (follower.instr_q[i])
+          if (follower.instr_q[i].tag == mau_in.instr.tag) begin
+            $display("%0d: intake %s", menv.cycle, follower.instr_q[i].name());
+            break;
+          end
       menv.observe(mau_in, mau_out);
       loads.observe(menv, mau_in, mau_out, menv.cycle - 1);
       if (done || env.stop || menv.stop) break;
