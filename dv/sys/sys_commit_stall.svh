@@ -434,6 +434,8 @@ class avc_sys_commit_stall_test extends avc_sys_test;
     $display("commit stalls | %0.1f, at most %0d | %0.1f, at most %0d cycles from dispatch to a translation report",
              meters[0].xlate_count > 0 ? real'(meters[0].xlate_sum) / meters[0].xlate_count : 0.0, meters[0].xlate_worst,
              meters[1].xlate_count > 0 ? real'(meters[1].xlate_sum) / meters[1].xlate_count : 0.0, meters[1].xlate_worst);
+    $display("commit stalls | | %0.2f memory accesses a cycle, %0d of them stores",
+             meters[1].cycles > 0 ? real'(menv.sb.accesses) / meters[1].cycles : 0.0, menv.sb.store_accesses);
     env.sb.check(emitted == listing.size() && env.sb.retired == 2 * listing.size(),
                  $sformatf("%0d instructions in the program, %0d retired over both runs", listing.size(), env.sb.retired));
     env.sb.check(meters[0].busy_total() > 0 && meters[1].busy_total() > 0, "no FU busy cycle was measured in a run");

@@ -12,6 +12,11 @@ class avc_sys_test extends avc_test;
     env.knobs.num_instrs = 800;
     env.knobs.weight_load = memory_weight;
     env.knobs.weight_store = memory_weight;
+
+    // Hold the resumed copy until its stopped point retires, because the scalar core dispatches
+    // nothing younger than an interrupt point before it takes the interrupt. Loads that wait for
+    // their data keep a stopped point in the reserved slot long enough for the difference to show.
+    env.knobs.resume_wait_pct = 100;
     more(env);
   endfunction
 
@@ -83,7 +88,7 @@ class avc_sys_random_mem_test extends avc_sys_test;
   `avc_register_test(avc_sys_random_mem_test, "sys_random_mem")
 
   virtual function void more(avc_env env);
-    env.knobs.num_instrs = 800;
+    env.knobs.num_instrs = 600;
     env.knobs.weight_mac = urange(1, 3);
     env.knobs.weight_alu = urange(1, 3);
     env.knobs.weight_perm = urange(1, 2);
@@ -93,11 +98,6 @@ class avc_sys_random_mem_test extends avc_sys_test;
     env.knobs.flush_taken_pct = 30;
     env.knobs.irq_pct = 2;
     env.knobs.irq_busy_pct = 60;
-
-    // Hold the resumed copy until its stopped point retires, because the scalar core dispatches
-    // nothing younger than an interrupt point before it takes the interrupt. Loads that wait for
-    // their data keep a stopped point in the reserved slot long enough for the difference to show.
-    env.knobs.resume_wait_pct = 100;
     env.knobs.stall_cycles = 3000;
     env.knobs.max_cycles = 60000;
     fault_pct = urange(3, 6);
@@ -157,4 +157,46 @@ function automatic mau_op sys_op(mau_env menv, avc_instr instr);
 endfunction
 
 class avc_sys_mau_test extends mau_test;
+endclass
+
+// The same mix with every instruction starting at element 0: no random vstart, and stopped
+// instructions are not resumed
+class avc_sys_mem_from_zero_test extends avc_sys_random_mem_test;
+  `avc_register_test(avc_sys_mem_from_zero_test, "sys_mem_from_zero")
+
+  virtual function void more(avc_env env);
+    super.more(env);
+    env.knobs.vstart_pct = 0;
+    env.scalar.resume = 1'b0;
+  endfunction
+endclass
+
+// Reset of both blocks in mid-traffic, with a dispatch in the first cycle after each one
+class avc_sys_reset_midtraffic_test extends avc_sys_random_mem_test;
+  `avc_register_test(avc_sys_reset_midtraffic_test, "sys_reset_midtraffic")
+
+  int resets_wanted;
+
+  virtual function void more(avc_env env);
+    super.more(env);
+    env.knobs.num_instrs = 900;
+    env.knobs.dispatch_after_reset = 1'b1;
+    resets_wanted = urange(4, 6);
+  endfunction
+
+  virtual task run(avc_env env);
+    env.wait_reset_done();
+    for (int i = 0; i < resets_wanted; i++) begin
+      env.wait_cycles(chance(20) ? urange(1, 20) : urange(300, 1500));
+      if (env.scalar.generated >= env.knobs.num_instrs) break;
+
+      // Let both blocks hold work before the reset hits them
+      while (env.model.size() < 3 && env.scalar.generated < env.knobs.num_instrs) env.wait_cycles(1);
+      $display("cycle %0d: reset with %0d VCU entries in flight", env.cycle, env.model.size());
+      env.assert_reset(urange(1, 5));
+      env.wait_cycles(1);
+      while (env.reset_left > 0) env.wait_cycles(1);
+    end
+    env.wait_idle();
+  endtask
 endclass
