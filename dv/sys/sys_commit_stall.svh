@@ -63,7 +63,8 @@ class sys_stall_meter;
 endclass
 
 // The commit_stall program of the VCU bench, run once with its translation model and then,
-// after a reset, once more through the memory address unit with TLB hits and a ready memory port
+// after a reset, once more through the memory address unit with TLB hits and a ready memory port.
+// The second run replaces the 20-cycle load latency with the memory model's returns.
 class avc_sys_commit_stall_test extends avc_sys_test;
   `avc_register_test(avc_sys_commit_stall_test, "sys_commit_stall")
 
@@ -351,7 +352,8 @@ class avc_sys_commit_stall_test extends avc_sys_test;
     return (out.chain_groups[job.tag] & need) == need;
   endfunction
 
-  // Issue one group a cycle per FU, in age order
+  // Issue one group a cycle per FU, in age order. Through the memory address unit a load group
+  // asks to write once the memory model has returned its data, in place of the fixed latency.
   function void issue(avc_env env, avc_out_t out);
     for (int fu = 0; fu < NUM_FUS; fu++) begin
       avc_fu_model unit = env.fu[fu];
@@ -360,9 +362,20 @@ class avc_sys_commit_stall_test extends avc_sys_test;
         if (unit.waiting[i].ready_cycle == NEVER &&
             (oldest < 0 || unit.older_job(unit.waiting[i], unit.waiting[oldest])))
           oldest = i;
-      if (oldest >= 0 && operands_ready(env, unit.waiting[oldest], out))
+      if (oldest < 0 || !operands_ready(env, unit.waiting[oldest], out)) continue;
+      if (fu == int'(FU_LOAD) && through_mau) begin
+        if (data_back(unit.waiting[oldest], env.cycle)) unit.waiting[oldest].ready_cycle = env.cycle + 1;
+      end else begin
         unit.waiting[oldest].ready_cycle = env.cycle + latency[fu];
+      end
     end
+  endfunction
+
+  function bit data_back(avc_fu_job job, int c);
+    mau_op op;
+    if (!loads.op_of.exists(job.instr)) return 1'b1;
+    op = loads.op_of[job.instr];
+    return loads.ready_below(op, c) >= min2((job.group + 1) * elems_per_group(job.instr.eew), op.end_elem());
   endfunction
 
   function bit covered(avc_trap_entry e);

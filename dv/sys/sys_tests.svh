@@ -7,6 +7,7 @@ class avc_sys_test extends avc_test;
 
   // Translations come from the memory address unit, not the VCU bench's translation model
   bit through_mau = 1'b1;
+  sys_load_return loads;
 
   virtual function void configure(avc_env env);
     env.knobs.num_instrs = 800;

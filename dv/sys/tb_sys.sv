@@ -143,6 +143,7 @@ module tb_sys;
     menv.reset_left = 0;
     loads = new();
     loads.latency = menv.mem.return_latency;
+    sys.loads = loads;
     void'($cast(follower, menv.vcu));
 
     // Loads owe every access up to their stop, because the load FU waits for the data
