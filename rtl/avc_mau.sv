@@ -58,16 +58,16 @@ module avc_mau
     output xlate_t [XLATE_PORTS-1:0] o_xlate,
 
     // VCU notices
-    input logic                   i_kill_valid,
-    input logic [NUM_ENTRIES-1:0] i_kill_mask,
-    input logic                   i_ans_event_valid,
-    input answer_t                i_ans_event,
-    input logic                   i_irq_accept_valid,
-    input irq_accept_t            i_irq_accept,
-    input logic                   i_rel_valid,
-    input release_t               i_rel,
-    input logic                   i_ret_valid,
-    input retire_t                i_ret,
+    input logic                          i_kill_valid,
+    input logic        [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                          i_ans_event_valid,
+    input answer_t                       i_ans_event,
+    input logic                          i_irq_accept_valid,
+    input irq_accept_t                   i_irq_accept,
+    input logic                          i_rel_valid,
+    input release_t                      i_rel,
+    input logic                          i_ret_valid,
+    input retire_t                       i_ret,
 
     // Memory accesses
     output logic        o_mem_valid,
@@ -409,12 +409,15 @@ module avc_mau
       && !o_tlb_req_valid && o_xlate_valid == '0 && !o_mem_valid);
 
   a_error_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      1'b1 |=> ($past(o_err_status) & ~o_err_status) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ($past(
+      o_err_status
+  ) & ~o_err_status) == '0);
 
   a_tlb_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tlb_req_valid && !i_tlb_req_ready |=> o_tlb_req_valid && $stable(o_tlb_req));
+      o_tlb_req_valid && !i_tlb_req_ready |=> o_tlb_req_valid && $stable(
+      o_tlb_req
+  ));
 
   a_memory_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_ready |-> o_mem_valid);
@@ -422,7 +425,9 @@ module avc_mau
   a_memory_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_valid && !i_mem_ready ##1 (rec_kill_now | rec_stop_now) == '0
-      |-> o_mem_valid && $stable(o_mem));
+      |-> o_mem_valid && $stable(
+      o_mem
+  ));
 
   a_killed_record_issues_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,9 +12,9 @@ module avc_mau_intake
     input  mau_instr_t i_instr,
     output logic       o_instr_ready,
 
-    input logic                   i_free_valid,
-    input rec_idx_t               i_free_rec,
-    input logic [NUM_ENTRIES-1:0] i_drain_killed,
+    input logic                       i_free_valid,
+    input rec_idx_t                   i_free_rec,
+    input logic     [NUM_ENTRIES-1:0] i_drain_killed,
 
     output logic        o_alloc,
     output rec_idx_t    o_alloc_rec,
@@ -97,7 +97,7 @@ module avc_mau_intake
   // Pick the step between elements
   // Indexed accesses add the index to the base, so only the other modes need an offset.
   vaddr_t step;
-  logic needs_offset;
+  logic   needs_offset;
 
   always_comb begin
     if (i_instr.mem_mode == MEM_STRIDED) begin
@@ -157,9 +157,9 @@ module avc_mau_intake
   );
 
   always_ff @(posedge product_gclk) begin
-    product_rec_r <= capture_rec_r;
+    product_rec_r  <= capture_rec_r;
     product_base_r <= capture_base_r;
-    product_low_r <= capture_step_r * VA_W'(capture_vstart_r[HALF_W-1:0]);
+    product_low_r  <= capture_step_r * VA_W'(capture_vstart_r[HALF_W-1:0]);
     product_high_r <= capture_step_r * VA_W'(capture_vstart_r[VSTART_W-1:HALF_W]);
   end
 
@@ -174,8 +174,8 @@ module avc_mau_intake
   end
 
   assign o_start_valid = product_valid_r;
-  assign o_start_rec = product_rec_r;
-  assign o_start_addr = product_base_r + product_low_r + (product_high_r << HALF_W);
+  assign o_start_rec   = product_rec_r;
+  assign o_start_addr  = product_base_r + product_low_r + (product_high_r << HALF_W);
 
   // Flag inconsistent fields
   logic fields_error_r;
@@ -227,7 +227,9 @@ module avc_mau_intake
   a_instr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_instr_valid && !o_instr_ready && !i_drain_killed[i_instr.tag] ##1 i_instr_valid
-      |-> $stable(i_instr));
+      |-> $stable(
+      i_instr
+  ));
 
   a_instr_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && !killed |-> !fields_bad);
@@ -235,7 +237,13 @@ module avc_mau_intake
   a_start_matches_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       capture |=> ##1 o_start_valid
-          && o_start_addr == $past(i_instr.base, 2) + $past(step, 2) * VA_W'($past(i_instr.vstart, 2)));
+          && o_start_addr == $past(
+      i_instr.base, 2
+  ) + $past(
+      step, 2
+  ) * VA_W'($past(
+      i_instr.vstart, 2
+  )));
 `endif
 
 endmodule

@@ -12,15 +12,15 @@ module avc_mau_operand
     input  mau_operand_t i_opnd,
     output logic         o_opnd_ready,
 
-    input logic        i_alloc,
-    input rec_idx_t    i_alloc_rec,
+    input logic                          i_alloc,
+    input rec_idx_t                      i_alloc_rec,
     // Only the shape fields of a new record are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input mau_record_t i_alloc_record,
-    input mau_record_t i_rec[NUM_RECORDS],
-    input rec_state_t  i_rec_state[NUM_RECORDS],
+    input mau_record_t                   i_alloc_record,
+    input mau_record_t                   i_rec         [NUM_RECORDS],
+    input rec_state_t                    i_rec_state   [NUM_RECORDS],
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [NUM_RECORDS-1:0] i_rec_older[NUM_RECORDS],
+    input logic        [NUM_RECORDS-1:0] i_rec_older   [NUM_RECORDS],
 
     input logic [NUM_RECORDS-1:0] i_rec_kill_now,
     input logic [NUM_RECORDS-1:0] i_rec_stop_now,
@@ -29,14 +29,14 @@ module avc_mau_operand
     input logic     i_walk_end,
     input rec_idx_t i_walk_end_rec,
 
-    input rec_idx_t          i_opnd_rec,
-    input logic              i_idx_req_valid,
-    input logic [ELEM_W-1:0] i_idx_req_elem,
+    input rec_idx_t              i_opnd_rec,
+    input logic                  i_idx_req_valid,
+    input logic     [ELEM_W-1:0] i_idx_req_elem,
 
-    output logic            o_mask_valid,
-    output logic [VLEN-1:0] o_mask,
-    output logic            o_idx_valid,
-    output vaddr_t          o_idx_value,
+    output logic              o_mask_valid,
+    output logic   [VLEN-1:0] o_mask,
+    output logic              o_idx_valid,
+    output vaddr_t            o_idx_value,
 
     output logic [NUM_RECORDS-1:0] o_rec_busy,
 
@@ -218,8 +218,7 @@ module avc_mau_operand
   always_comb begin
     index_beat = index_data_r[0];
     for (int e = 0; e < INDEX_DEPTH; e++) begin
-      index_hit[e] = index_valid_r[e] && index_rec_r[e] == i_opnd_rec
-          && index_reg_r[e] == walk_reg;
+      index_hit[e] = index_valid_r[e] && index_rec_r[e] == i_opnd_rec && index_reg_r[e] == walk_reg;
       if (index_hit[e]) index_beat = index_data_r[e];
     end
   end
@@ -227,7 +226,7 @@ module avc_mau_operand
   assign o_idx_valid = index_hit != '0;
 
   // Select the element and zero-extend it
-  logic [VLEN/8-1:0][7:0] beat_8;
+  logic [ VLEN/8-1:0][ 7:0] beat_8;
   logic [VLEN/16-1:0][15:0] beat_16;
   logic [VLEN/32-1:0][31:0] beat_32;
   logic [VLEN/64-1:0][63:0] beat_64;
@@ -239,16 +238,16 @@ module avc_mau_operand
 
   always_comb begin
     case (walk_idx_eew)
-      EEW_8: o_idx_value = VA_W'(beat_8[i_idx_req_elem[REG_ELEMS_LOG2-1:0]]);
-      EEW_16: o_idx_value = VA_W'(beat_16[i_idx_req_elem[REG_ELEMS_LOG2-2:0]]);
-      EEW_32: o_idx_value = VA_W'(beat_32[i_idx_req_elem[REG_ELEMS_LOG2-3:0]]);
+      EEW_8:   o_idx_value = VA_W'(beat_8[i_idx_req_elem[REG_ELEMS_LOG2-1:0]]);
+      EEW_16:  o_idx_value = VA_W'(beat_16[i_idx_req_elem[REG_ELEMS_LOG2-2:0]]);
+      EEW_32:  o_idx_value = VA_W'(beat_32[i_idx_req_elem[REG_ELEMS_LOG2-3:0]]);
       default: o_idx_value = beat_64[i_idx_req_elem[REG_ELEMS_LOG2-4:0]];
     endcase
   end
 
   // Free the beats the walk no longer needs
   // An index beat is freed once the walk asks for an element of a later register.
-  logic [MASK_DEPTH-1:0] mask_free;
+  logic [ MASK_DEPTH-1:0] mask_free;
   logic [INDEX_DEPTH-1:0] index_free;
 
   always_comb begin
@@ -371,7 +370,9 @@ module avc_mau_operand
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_opnd_valid && !o_opnd_ready ##1 i_opnd_valid && !i_drain_killed[i_opnd.tag]
-      |-> $stable(i_opnd));
+      |-> $stable(
+      i_opnd
+  ));
 
   a_kept_beat_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

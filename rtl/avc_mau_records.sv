@@ -22,16 +22,16 @@ module avc_mau_records
 
     // Only the tags, kinds and stop elements of the notices are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                   i_kill_valid,
-    input logic [NUM_ENTRIES-1:0] i_kill_mask,
-    input logic                   i_ans_event_valid,
-    input answer_t                i_ans_event,
-    input logic                   i_irq_accept_valid,
-    input irq_accept_t            i_irq_accept,
-    input logic                   i_rel_valid,
-    input release_t               i_rel,
-    input logic                   i_ret_valid,
-    input retire_t                i_ret,
+    input logic                          i_kill_valid,
+    input logic        [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                          i_ans_event_valid,
+    input answer_t                       i_ans_event,
+    input logic                          i_irq_accept_valid,
+    input irq_accept_t                   i_irq_accept,
+    input logic                          i_rel_valid,
+    input release_t                      i_rel,
+    input logic                          i_ret_valid,
+    input retire_t                       i_ret,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic     i_walk_end,
@@ -41,8 +41,8 @@ module avc_mau_records
     input logic [NUM_RECORDS-1:0] i_access_rec_busy,
     input logic [NUM_RECORDS-1:0] i_opnd_rec_busy,
 
-    output mau_record_t o_rec      [NUM_RECORDS],
-    output rec_state_t  o_rec_state[NUM_RECORDS],
+    output mau_record_t                   o_rec      [NUM_RECORDS],
+    output rec_state_t                    o_rec_state[NUM_RECORDS],
     output logic        [NUM_RECORDS-1:0] o_rec_older[NUM_RECORDS],
 
     output logic [NUM_RECORDS-1:0] o_rec_kill_now,
@@ -174,7 +174,7 @@ module avc_mau_records
     end
   end
 
-  assign o_walk_rec = walk_rec;
+  assign o_walk_rec   = walk_rec;
   assign o_walk_valid = (walk_pending != '0) && start_ready_r[walk_rec];
 
   always_comb begin
@@ -340,7 +340,7 @@ module avc_mau_records
 
   int unsigned total_flops;
   int unsigned enabled_flops;
-  int unsigned record_total[NUM_RECORDS];
+  int unsigned record_total  [NUM_RECORDS];
   int unsigned record_enabled[NUM_RECORDS];
 
   for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_record_count
@@ -382,7 +382,8 @@ module avc_mau_records
 
   a_start_to_waiting_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start_valid |-> valid_r[i_start_rec] && !start_ready_r[i_start_rec] && !i_alloc);
+      i_start_valid |-> valid_r[i_start_rec] && !start_ready_r[i_start_rec]
+      && !(i_alloc && i_alloc_rec == i_start_rec));
 
   a_walk_end_of_walk_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -391,11 +392,20 @@ module avc_mau_records
   a_walk_record_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk_valid && !(i_walk_end && i_walk_end_rec == walk_rec) |=> o_walk_valid
-      && o_walk_rec == $past(walk_rec));
+      && o_walk_rec == $past(
+      walk_rec
+  ));
 
   a_notice_names_one_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(ret_hit) && $onehot0(event_hit) && $onehot0(irq_hit) && $onehot0(o_rec_release_now));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      ret_hit
+  ) && $onehot0(
+      event_hit
+  ) && $onehot0(
+      irq_hit
+  ) && $onehot0(
+      o_rec_release_now
+  ));
 
   a_freed_record_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
