@@ -1810,8 +1810,8 @@ Timing
      - One 32-byte access a cycle
    * - Strided or indexed, TLB hits, memory ready
      - One element, or one segment piece, a cycle
-   * - Instruction transfer in cycle t with vstart = 0 (TLB ready, a slot
-       free) to its first TLB request
+   * - Instruction transfer in cycle t with vstart = 0 and no operand beat
+       (TLB ready, a slot free) to its first TLB request
      - ``o_tlb_req_valid`` by t + 3
    * - Piece on a page already answered, walked in cycle t, to its report
      - By t + 2
@@ -1819,6 +1819,10 @@ Timing
      - The first two by t + 2, then two a cycle
    * - Kill broadcast in cycle t to the last report of a killed record
      - By t + 2
+
+An instruction that needs a mask or index beat is walked once the beat it
+needs is in, so its first request also waits for the operand source. An
+instruction with vstart > 0 that needs the multiply adds 2 cycles.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
