@@ -1997,6 +1997,13 @@ state.
      - walk, operand
      - The oldest record whose walk has not ended, once its start address
        is written. The walk serves only this record.
+   * - ``walk_next_valid``, ``walk_next_rec``
+     - records
+     - walk
+     - The record after ``walk_rec`` in program order whose walk has not
+       ended, once its start address is written. The walk reads its mask,
+       index and start while it finishes ``walk_rec``, so ``opnd_rec`` can
+       name it before ``walk_rec`` ends.
    * - ``walk_end``, ``walk_end_rec``
      - walk
      - records, operand
@@ -2020,8 +2027,8 @@ state.
    * - ``opnd_rec``, ``idx_req_valid``, ``idx_req_elem``
      - walk
      - operand
-     - Comb: the walk's record (``walk_rec``) and the element whose index
-       it needs
+     - Comb: the record whose operands the walk reads (``walk_rec`` or
+       ``walk_next_rec``) and the element whose index it needs
    * - ``mask_valid``, ``mask``
      - operand
      - walk

@@ -97,6 +97,8 @@ module avc_mau
   logic [NUM_ENTRIES-1:0] drain_killed;
   logic walk_valid;
   rec_idx_t walk_rec;
+  logic walk_next_valid;
+  rec_idx_t walk_next_rec;
 
   // No unit reads the same-cycle stop element or release update, because every unit uses the
   // registered values from the next cycle on.
@@ -227,7 +229,9 @@ module avc_mau
       .o_rec_release_value_now(rec_release_value_now),
       .o_drain_killed         (drain_killed),
       .o_walk_valid           (walk_valid),
-      .o_walk_rec             (walk_rec)
+      .o_walk_rec             (walk_rec),
+      .o_walk_next_valid      (walk_next_valid),
+      .o_walk_next_rec        (walk_next_rec)
   );
 
   avc_mau_operand u_operand (
@@ -269,6 +273,8 @@ module avc_mau
       .i_rec_stop_now   (rec_stop_now),
       .i_walk_valid     (walk_valid),
       .i_walk_rec       (walk_rec),
+      .i_walk_next_valid(walk_next_valid),
+      .i_walk_next_rec  (walk_next_rec),
       .o_walk_start     (walk_start),
       .o_walk_start_rec (walk_start_rec),
       .o_walk_end       (walk_end),
@@ -316,6 +322,7 @@ module avc_mau
   avc_mau_report u_report (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
       .i_entry_valid (entry_valid),
       .i_entry_piece (entry_piece),
       .i_entry_slot  (entry_slot),

@@ -54,7 +54,9 @@ module avc_mau_records
     output logic [NUM_ENTRIES-1:0] o_drain_killed,
 
     output logic     o_walk_valid,
-    output rec_idx_t o_walk_rec
+    output rec_idx_t o_walk_rec,
+    output logic     o_walk_next_valid,
+    output rec_idx_t o_walk_next_rec
 );
 
   localparam int DRAIN_W = $clog2(KILL_DRAIN);
@@ -176,6 +178,25 @@ module avc_mau_records
 
   assign o_walk_rec   = walk_rec;
   assign o_walk_valid = (walk_pending != '0) && start_ready_r[walk_rec];
+
+  // Find the record after it
+  // The walk reads the next record's mask, index and start while it finishes the current one.
+  logic [NUM_RECORDS-1:0] next_pending;
+  logic [NUM_RECORDS-1:0] next_oldest;
+  rec_idx_t next_rec;
+
+  assign next_pending = walk_pending & ~walk_oldest;
+
+  always_comb begin
+    next_rec = '0;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      next_oldest[r] = next_pending[r] && ((older_r[r] & next_pending) == '0);
+      if (next_oldest[r]) next_rec = rec_idx_t'(r);
+    end
+  end
+
+  assign o_walk_next_rec   = next_rec;
+  assign o_walk_next_valid = (next_pending != '0) && start_ready_r[next_rec];
 
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
