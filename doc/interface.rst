@@ -1488,8 +1488,8 @@ it walks no further piece of it.
 Operands
 ~~~~~~~~
 
-A record with elements (vstart < evl) owes beats on the operand port, in this
-order:
+An instruction with elements (vstart < evl) owes beats on the operand port,
+in this order:
 
 1. one mask beat when ``masked`` is high, in which bit ``i`` belongs to
    element ``i``,
@@ -1498,13 +1498,13 @@ order:
    ``g`` holds ``index[i]`` for ``i`` in ``[g*Ei, (g+1)*Ei)`` at bits
    ``(i mod Ei)*8*2^idx_eew`` upwards.
 
-Other records owe nothing. The operand source sends the beats of records in
-their program order, never before the cycle after the instruction's transfer,
-and every beat of every instruction that becomes a record, also after the
-instruction has faulted, trapped, been trimmed or stopped, or retired. It
-sends none for an instruction without elements and none for a killed tag from
-the cycle after the broadcast. ``i_opnd_valid`` and ``i_opnd`` stay stable
-until the transfer, except that a beat of a killed tag is withdrawn.
+Other instructions owe nothing. The operand source sends the beats that each
+instruction owes, in program order, never before the cycle after the
+instruction's transfer. It sends them even after the instruction has
+faulted, trapped, been trimmed or stopped, or retired, and it sends none for
+a killed tag from the cycle after the broadcast. ``i_opnd_valid`` and
+``i_opnd`` stay stable until the transfer, except that a beat of a killed tag
+is withdrawn.
 
 The block holds two mask beats and two index beats. ``o_opnd_ready`` depends
 on neither ``i_opnd_valid`` nor ``i_opnd``. It is low in reset and while the
@@ -1583,7 +1583,7 @@ fires an assertion.
 Translation reports
 ~~~~~~~~~~~~~~~~~~~
 
-A piece is known once the answers of its page are in, or at once when it
+A piece is known once the answer for its page is in, or at once when it
 needs no lookup. Answers come back in any order, so pieces become known, and
 reports leave, in any element order.
 
