@@ -19,6 +19,8 @@ module avc_mau_walk
     input logic [NUM_RECORDS-1:0] i_rec_stop_now,
     input logic i_walk_valid,
     input rec_idx_t i_walk_rec,
+    input logic i_walk_next_valid,
+    input rec_idx_t i_walk_next_rec,
     output logic o_walk_start,
     output rec_idx_t o_walk_start_rec,
     output logic o_walk_end,
@@ -111,19 +113,8 @@ module avc_mau_walk
     return index;
   endfunction
 
-  // Select record
   logic busy_r;
   rec_idx_t rec_r;
-  rec_idx_t rec_sel;
-  // verilator lint_off UNUSEDSIGNAL
-  // The tag, the index width and the release and report fields belong to other units.
-  mau_record_t record;
-  rec_state_t state;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign rec_sel = busy_r ? rec_r : i_walk_rec;
-  assign record  = i_rec[rec_sel];
-  assign state   = i_rec_state[rec_sel];
 
   // Read the walking record by its own index
   // The adders and the piece read only this copy, so that no path runs from
@@ -132,6 +123,7 @@ module avc_mau_walk
   mau_record_t walk_record;
   // verilator lint_on UNUSEDSIGNAL
   logic walk_contiguous;
+  logic walk_indexed;
   eew_e walk_eew;
   logic [SEG_W-1:0] walk_seg_bytes;
   logic [2:0] walk_low_mask;
@@ -142,6 +134,7 @@ module avc_mau_walk
     logic [FIELD_W-1:0] walk_nf_m1;
     walk_contiguous = (walk_record.mem_mode == MEM_UNIT) || (walk_record.mem_mode == MEM_FOF)
         || (walk_record.mem_mode == MEM_WHOLE) || (walk_record.mem_mode == MEM_MASK);
+    walk_indexed = walk_record.mem_mode == MEM_INDEXED;
     walk_nf_m1 = (walk_record.mem_mode == MEM_WHOLE) || (walk_record.mem_mode == MEM_MASK) ? '0
         : walk_record.nf_m1;
     walk_eew = (walk_record.mem_mode == MEM_MASK) ? EEW_8 : walk_record.eew;
@@ -149,48 +142,11 @@ module avc_mau_walk
     walk_low_mask = 3'((4'd1 << walk_eew) - 4'd1);
   end
 
-  // Decode shape
-  // Whole-register and mask accesses are walked as one field, and mask
-  // accesses always move bytes.
-  logic contiguous;
-  logic indexed;
-  logic [FIELD_W-1:0] nf_m1;
-  eew_e eew;
-  logic [2:0] elem_low_mask;
-  logic [VL_W-1:0] vstart_wide;
-
-  always_comb begin
-    contiguous = (record.mem_mode == MEM_UNIT) || (record.mem_mode == MEM_FOF)
-        || (record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK);
-    indexed = record.mem_mode == MEM_INDEXED;
-    nf_m1 = ((record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK)) ? '0 : record.nf_m1;
-    eew = (record.mem_mode == MEM_MASK) ? EEW_8 : record.eew;
-    elem_low_mask = 3'((4'd1 << eew) - 4'd1);
-    vstart_wide = VL_W'(record.vstart);
-  end
-
-  // Check the record's cutoffs
-  logic abort;
+  // Check the walking record's cutoffs
   logic walk_abort;
 
-  assign abort = state.dead || state.retired || state.stop_valid || i_rec_kill_now[rec_sel]
-      || i_rec_stop_now[rec_sel];
   assign walk_abort = i_rec_state[rec_r].dead || i_rec_state[rec_r].retired
       || i_rec_state[rec_r].stop_valid || i_rec_kill_now[rec_r] || i_rec_stop_now[rec_r];
-
-  // Start a walk
-  // A record whose walk ended in the previous cycle is not started again,
-  // because its walk-done bit lands only in this cycle.
-  logic ended_r;
-  rec_idx_t ended_rec_r;
-  logic start;
-  logic start_end;
-  logic start_walk;
-
-  assign start = i_rst_n && !busy_r && i_walk_valid && !state.walk_done
-      && !(ended_r && (ended_rec_r == i_walk_rec));
-  assign start_end = start && (abort || (vstart_wide >= record.evl));
-  assign start_walk = start && !start_end;
 
   // Cursor
   logic cur_valid_r;
@@ -204,10 +160,6 @@ module avc_mau_walk
   logic cur_active_r;
   logic [ACT_W-1:0] act_r;
   logic [SEG_VEC_W-1:0] seg_r;
-
-  logic mask_ok;
-
-  assign mask_ok = !record.masked || i_mask_valid;
 
   // Form a contiguous piece
   logic [BLOCK_W-1:0] offset;
@@ -355,6 +307,28 @@ module avc_mau_walk
   assign piece_chain = walk_contiguous ? c_chain : (seg_off_r != '0);
   assign piece_continues = walk_contiguous ? !c_last : !e_seg_last;
 
+  // Turn to the next record once the walking one needs no more operands
+  // From then on the mask, index and start reads serve the next record, so
+  // that it can start in the cycle that the final piece leaves.
+  logic prep_r;
+  logic [VL_W-1:0] gen_elem_r;
+  logic gen_done;
+  logic fresh;
+  logic cand_valid;
+  rec_idx_t rec_sel;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag, the index width and the release and report fields belong to other units.
+  mau_record_t record;
+  rec_state_t state;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign gen_done = busy_r && (walk_contiguous ? !prep_r : (gen_elem_r >= walk_record.evl));
+  assign fresh = !busy_r || gen_done;
+  assign cand_valid = busy_r ? i_walk_next_valid : i_walk_valid;
+  assign rec_sel = !busy_r ? i_walk_rec : (gen_done ? i_walk_next_rec : rec_r);
+  assign record = i_rec[rec_sel];
+  assign state = i_rec_state[rec_sel];
+
   // Stop at a known fault
   // A known fault ends the walk only where no element is left half walked,
   // so every element with a byte in a piece has all of its pieces.
@@ -369,14 +343,68 @@ module avc_mau_walk
   assign o_piece = piece;
   assign accept = o_piece_valid && i_piece_ready;
 
+  // Decode shape
+  // Whole-register and mask accesses are walked as one field, and mask
+  // accesses always move bytes.
+  logic contiguous;
+  logic indexed;
+  logic [FIELD_W-1:0] nf_m1;
+  eew_e eew;
+  logic [2:0] elem_low_mask;
+  logic [VL_W-1:0] vstart_wide;
+
+  always_comb begin
+    contiguous = (record.mem_mode == MEM_UNIT) || (record.mem_mode == MEM_FOF)
+        || (record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK);
+    indexed = record.mem_mode == MEM_INDEXED;
+    nf_m1 = ((record.mem_mode == MEM_WHOLE) || (record.mem_mode == MEM_MASK)) ? '0 : record.nf_m1;
+    eew = (record.mem_mode == MEM_MASK) ? EEW_8 : record.eew;
+    elem_low_mask = 3'((4'd1 << eew) - 4'd1);
+    vstart_wide = VL_W'(record.vstart);
+  end
+
+  // Check the record's cutoffs
+  logic abort;
+
+  assign abort = state.dead || state.retired || state.stop_valid || i_rec_kill_now[rec_sel]
+      || i_rec_stop_now[rec_sel];
+
+  logic mask_ok;
+
+  assign mask_ok = !record.masked || i_mask_valid;
+
+  // Start a walk
+  // A record whose walk ended in the previous cycle is not started again,
+  // because its walk-done bit lands only in this cycle. A busy walk starts
+  // the next record only when that record walks, so that one cycle never
+  // ends two walks.
+  logic ended_r;
+  rec_idx_t ended_rec_r;
+  logic start;
+  logic start_end;
+  logic start_walk;
+
+  logic start_ok;
+
+  assign start = i_rst_n && fresh && cand_valid && !state.walk_done
+      && !(ended_r && (ended_rec_r == rec_sel));
+  assign start_ok = !abort && (vstart_wide < record.evl);
+  assign start_end = start && !busy_r && !start_ok;
+  assign start_walk = start && start_ok && (!busy_r || (accept && piece.last));
+
   // End the walk
   logic walk_end;
 
-  assign walk_end = start_end || (busy_r && (walk_abort || fault_stop || (accept && piece.last)));
+  logic walk_end_busy;
+  logic same_walk;
+
+  assign walk_end_busy = busy_r && (walk_abort || fault_stop || (accept && piece.last));
+  assign walk_end = start_end || walk_end_busy;
+  assign same_walk = busy_r && !walk_end_busy;
   assign o_walk_end = walk_end;
-  assign o_walk_end_rec = rec_sel;
+  assign o_walk_end_rec = busy_r ? rec_r : i_walk_rec;
   assign o_walk_start = start_walk;
-  assign o_walk_start_rec = i_walk_rec;
+  assign o_walk_start_rec = rec_sel;
 
   // Size a contiguous access
   // verilator lint_off UNUSEDSIGNAL
@@ -392,12 +420,11 @@ module avc_mau_walk
     start_product = (PRODUCT_W'(vstart_wide) * PRODUCT_W'({1'b0, nf_m1} + 4'd1)) << eew;
     total_product = (PRODUCT_W'(record.evl) * PRODUCT_W'({1'b0, nf_m1} + 4'd1)) << eew;
     total_bytes   = OFFSET_W'(total_product);
-    first_offset  = start_walk ? '0 : prep_offset_r;
+    first_offset  = fresh ? '0 : prep_offset_r;
   end
 
   // Load the first contiguous piece
   // A nonzero vstart spends one cycle on its byte offset first.
-  logic prep_r;
   logic load_first;
   logic [BLOCK_W-1:0] base_offset;
   logic [WORD_W-1:0] first_word;
@@ -405,7 +432,9 @@ module avc_mau_walk
   logic [SEG_VEC_W-1:0] seg_aligned;
 
   assign load_first = contiguous && mask_ok
-      && (start_walk ? (record.vstart == '0) : (busy_r && prep_r && !walk_abort));
+      && (start_walk ? (record.vstart == '0) : (same_walk && prep_r));
+
+  // A record in its prep cycle is never gen_done, so the select reads it.
 
   always_comb begin
     base_offset = record.start[BLOCK_W-1:0] - first_offset[BLOCK_W-1:0];
@@ -416,39 +445,68 @@ module avc_mau_walk
   end
 
   // Walk strided and indexed elements
-  logic [VL_W-1:0] gen_elem_r;
   logic gen_first_r;
   vaddr_t elem_addr_r;
   logic idx_valid_r;
+  rec_idx_t idx_rec_r;
   logic [ELEM_W-1:0] idx_elem_r;
   logic idx_active_r;
   vaddr_t idx_value_r;
+  vaddr_t idx_base_r;
 
+  logic idx_next;
+  logic idx_useful;
   logic [VL_W-1:0] gen_elem;
   logic gen_left;
   logic gen_active;
-  logic walking;
   logic need_new;
-  logic load_new;
-  logic fetch;
+  logic walk_gen;
+  logic start_gen;
   logic consume;
+  logic fetch_own;
+  logic fetch_ok;
+  logic fetch;
+  logic load_new;
   logic advance;
 
+  // Find the element of the next address
+  // The walking record steps its own counter. The next record starts at
+  // vstart, or one past it when its first index is already held.
   always_comb begin
-    gen_elem = start_walk ? vstart_wide : gen_elem_r;
-    gen_left = gen_elem < record.evl;
+    idx_next   = fresh && idx_valid_r && (idx_rec_r == rec_sel);
+    gen_elem   = fresh ? vstart_wide + VL_W'(idx_next) : gen_elem_r;
+    gen_left   = gen_elem < record.evl;
     gen_active = !record.masked || i_mask[gen_elem[ELEM_W-1:0]];
-    walking = start_walk || (busy_r && !walk_end);
-    need_new = !cur_valid_r || (accept && e_seg_last);
-    consume = busy_r && !walk_end && !walk_contiguous && indexed && need_new && idx_valid_r;
-    fetch = walking && !contiguous && indexed && gen_left && mask_ok && i_idx_valid
-        && (!idx_valid_r || consume);
-    load_new = consume || (walking && !contiguous && !indexed && need_new && gen_left && mask_ok);
+    need_new   = !cur_valid_r || start_walk || (accept && e_seg_last);
+  end
+
+  // Load an element into the cursor
+  // The walking record's last index can still wait in the register after its
+  // operands are done, so its loads check the register's record, not the select.
+  always_comb begin
+    walk_gen = same_walk && !gen_done && !walk_contiguous && !walk_indexed && need_new && gen_left
+        && mask_ok;
+    start_gen = start_walk && !contiguous && !indexed && gen_left && mask_ok;
+    consume = need_new && idx_valid_r && ((same_walk && walk_indexed && (idx_rec_r == rec_r))
+        || (start_walk && indexed && idx_next));
+    load_new = consume || walk_gen || start_gen;
     advance = accept && piece_continues;
   end
 
+  // Fetch an index
+  // While the final pieces wait, the first index of the next record is fetched
+  // ahead. An index of a record that neither walks nor comes next is dropped.
+  always_comb begin
+    idx_useful = idx_valid_r && ((same_walk && (idx_rec_r == rec_r))
+        || (fresh && cand_valid && !start_end && (idx_rec_r == rec_sel)));
+    fetch_own = same_walk && !gen_done && walk_indexed;
+    fetch_ok = fetch_own || start_walk || (gen_done && cand_valid && same_walk);
+    fetch = fetch_ok && !contiguous && indexed && gen_left && mask_ok && i_idx_valid
+        && (!idx_useful || consume);
+  end
+
   assign o_opnd_rec = rec_sel;
-  assign o_idx_req_valid = (start_walk || busy_r) && !contiguous && indexed && gen_left;
+  assign o_idx_req_valid = (fresh ? cand_valid : busy_r) && !contiguous && indexed && gen_left;
   assign o_idx_req_elem = gen_elem[ELEM_W-1:0];
 
   // Step the cursor
@@ -462,8 +520,8 @@ module avc_mau_walk
   vaddr_t index_addr;
 
   assign stride_addr = elem_addr_r + walk_record.stride;
-  assign index_addr = walk_record.start + idx_value_r;
-  assign new_addr = indexed ? index_addr : ((start_walk || gen_first_r) ? record.start : stride_addr);
+  assign index_addr = idx_base_r + idx_value_r;
+  assign new_addr = consume ? index_addr : ((start_walk || gen_first_r) ? record.start : stride_addr);
   assign cursor_load = load_first || load_new || advance;
 
   logic cursor_gclk;
@@ -487,9 +545,9 @@ module avc_mau_walk
       misaligned_r <= (record.start[2:0] & elem_low_mask) != '0;
     end else if (load_new) begin
       cur_addr_r <= new_addr;
-      cur_elem_r <= indexed ? idx_elem_r : gen_elem[ELEM_W-1:0];
+      cur_elem_r <= consume ? idx_elem_r : gen_elem[ELEM_W-1:0];
       seg_off_r <= '0;
-      cur_active_r <= indexed ? idx_active_r : gen_active;
+      cur_active_r <= consume ? idx_active_r : gen_active;
     end else if (walk_contiguous) begin
       cur_addr_r <= next_block;
       cur_elem_r <= cur_elem_r + ELEM_W'(c_count);
@@ -555,7 +613,7 @@ module avc_mau_walk
       .FLOPS(VA_W)
   ) u_elem_gate (
       .i_clk    (i_clk),
-      .i_enable (load_new && !indexed),
+      .i_enable (load_new && !consume),
       .i_test_en(i_test_en),
       .o_gclk   (elem_gclk)
   );
@@ -568,7 +626,7 @@ module avc_mau_walk
   logic idx_gclk;
 
   avc_clock_gate #(
-      .FLOPS(VA_W + ELEM_W + 1)
+      .FLOPS(2 * VA_W + REC_W + ELEM_W + 1)
   ) u_idx_gate (
       .i_clk    (i_clk),
       .i_enable (fetch),
@@ -578,6 +636,8 @@ module avc_mau_walk
 
   always_ff @(posedge idx_gclk) begin
     idx_value_r  <= i_idx_value;
+    idx_base_r   <= record.start;
+    idx_rec_r    <= rec_sel;
     idx_elem_r   <= gen_elem[ELEM_W-1:0];
     idx_active_r <= gen_active;
   end
@@ -596,21 +656,22 @@ module avc_mau_walk
       ended_rec_r <= '0;
     end else begin
       ended_r <= walk_end;
-      ended_rec_r <= rec_sel;
+      ended_rec_r <= o_walk_end_rec;
       if (start_walk) begin
         busy_r <= 1'b1;
-        rec_r  <= i_walk_rec;
+        rec_r  <= rec_sel;
       end else if (walk_end) begin
         busy_r <= 1'b0;
       end
-      prep_r <= walking && contiguous && !load_first && (start_walk || prep_r);
-      cur_valid_r <= !walk_end && (load_first || load_new
-          || (cur_valid_r && (!accept || piece_continues)));
-      if (start_walk || load_new || fetch) begin
-        gen_elem_r <= gen_elem + VL_W'(fetch || (load_new && !indexed));
+      prep_r <= (start_walk && contiguous && !load_first) || (prep_r && same_walk && !load_first);
+      cur_valid_r <= load_first || load_new
+          || (same_walk && cur_valid_r && (!accept || piece_continues));
+      if (start_walk || walk_gen || fetch_own) begin
+        gen_elem_r <= gen_elem + VL_W'(walk_gen || start_gen || (fetch && (start_walk || fetch_own)));
       end
-      idx_valid_r <= !walk_end && (fetch || (idx_valid_r && !consume));
-      gen_first_r <= (start_walk || gen_first_r) && !load_new && !walk_end;
+      idx_valid_r <= fetch || (idx_useful && !consume);
+      gen_first_r <= (start_walk && !contiguous && !indexed && !start_gen)
+          || (gen_first_r && same_walk && !walk_gen);
     end
   end
 
@@ -652,12 +713,12 @@ module avc_mau_walk
   a_completes_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && piece.completes |-> VL_W'(piece.elem_lo) == expect_elem_r
-      && piece.elem_hi >= piece.elem_lo && VL_W'(piece.elem_hi) < record.evl);
+      && piece.elem_hi >= piece.elem_lo && VL_W'(piece.elem_hi) < walk_record.evl);
 
   a_fault_elem_in_piece :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_piece_valid && (piece.lookup || piece.misaligned) |-> piece.fault_elem >= piece.elem_lo
-      && VL_W'(piece.fault_elem) < record.evl);
+      && VL_W'(piece.fault_elem) < walk_record.evl);
 
   a_lookup_has_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -665,23 +726,29 @@ module avc_mau_walk
 
   a_no_piece_after_cutoff :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_piece_valid |-> !state.dead && !state.stop_valid && !i_rec_kill_now[rec_r]
-      && !i_rec_stop_now[rec_r]);
+      o_piece_valid |-> !i_rec_state[rec_r].dead && !i_rec_state[rec_r].stop_valid
+      && !i_rec_kill_now[rec_r] && !i_rec_stop_now[rec_r]);
 
   a_piece_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_piece_valid && !contiguous |-> int'(offset) + int'(e_len) <= BLOCK_BYTES);
+      o_piece_valid && !walk_contiguous |-> int'(offset) + int'(e_len) <= BLOCK_BYTES);
 
   a_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      busy_r && cur_valid_r && contiguous |-> 32'(word_r) < WORDS);
+      busy_r && cur_valid_r && walk_contiguous |-> 32'(word_r) < WORDS);
 
   a_index_behind_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      idx_valid_r |-> VL_W'(idx_elem_r) < gen_elem_r);
+      idx_valid_r && busy_r && (idx_rec_r == rec_r) |-> VL_W'(idx_elem_r) < gen_elem_r);
 
-  a_one_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_walk && busy_r));
+  a_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {load_first, consume, walk_gen, start_gen}
+  ));
+
+  a_start_after_final_piece :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_walk && busy_r |-> gen_done && accept && piece.last && (rec_sel != rec_r));
 
 `endif
 

@@ -26,6 +26,9 @@ module tb_mau_walk;
   int queue_stall_pct = 0;
   int pop_pct = 100;
   int operand_delay = 0;
+  int start_delay = 0;
+  int alloc_pct = 75;
+  int max_evl_knob = VLEN;
   int reset_at = -1;
   bit bad_id = 0;
 
@@ -46,6 +49,8 @@ module tb_mau_walk;
   logic [NUM_RECORDS-1:0] rec_stop_now;
   logic walk_valid;
   rec_idx_t walk_rec;
+  logic walk_next_valid;
+  rec_idx_t walk_next_rec;
   logic walk_start;
   rec_idx_t walk_start_rec;
   logic walk_end;
@@ -95,6 +100,8 @@ module tb_mau_walk;
       .i_rec_stop_now(rec_stop_now),
       .i_walk_valid(walk_valid),
       .i_walk_rec(walk_rec),
+      .i_walk_next_valid(walk_next_valid),
+      .i_walk_next_rec(walk_next_rec),
       .o_walk_start(walk_start),
       .o_walk_start_rec(walk_start_rec),
       .o_walk_end(walk_end),
@@ -141,9 +148,11 @@ module tb_mau_walk;
 
   // Checker state
   int errors = 0;
-  longint stream_first[3];
-  longint stream_last[3];
-  int stream_pieces[3];
+  localparam int STREAM_GROUPS = 6;
+  longint stream_first[STREAM_GROUPS];
+  longint stream_last[STREAM_GROUPS];
+  int stream_pieces[STREAM_GROUPS];
+  int stream_group[walk_instr];
   walk_instr stimulus[$];
   int next_instr = 0;
   walk_expect expect_of[NUM_RECORDS];
@@ -151,7 +160,7 @@ module tb_mau_walk;
   longint seq_count = 0;
   longint walk_start_cycle[NUM_RECORDS];
   bit requested_once[NUM_RECORDS];
-  int first_request[3];
+  int first_request[STREAM_GROUPS];
   int instr_done = 0;
   int pieces_total = 0;
   int requests_total = 0;
@@ -248,20 +257,31 @@ module tb_mau_walk;
     end
   end
 
-  // Walk order: the oldest record whose walk has not ended
+  // Walk order: the oldest record whose walk has not ended, and the one after it
+  // Each is valid once its record is ready to start, as a start offset can delay it.
+  longint ready_at[NUM_RECORDS];
+
   always_comb begin
-    longint oldest;
+    int order[$];
+    order.delete();
     walk_valid = 1'b0;
     walk_rec = '0;
-    oldest = -1;
+    walk_next_valid = 1'b0;
+    walk_next_rec = '0;
     for (int r = 0; r < NUM_RECORDS; r++) begin
-      if (rec_state[r].valid && !rec_state[r].walk_done && (oldest < 0 || rec_seq[r] < oldest)) begin
-        oldest = rec_seq[r];
-        walk_valid = 1'b1;
-        walk_rec = rec_idx_t'(r);
-      end
+      if (rec_state[r].valid && !rec_state[r].walk_done) order.push_back(r);
+    end
+    order.sort() with (rec_seq[item]);
+    if (order.size() > 0) begin
+      walk_rec   = rec_idx_t'(order[0]);
+      walk_valid = cycle >= ready_at[order[0]];
+    end
+    if (order.size() > 1) begin
+      walk_next_rec   = rec_idx_t'(order[1]);
+      walk_next_valid = cycle >= ready_at[order[1]];
     end
   end
+
 
   // TLB model
   longint tlb_pending_at[NUM_LOOKUPS];
@@ -302,7 +322,7 @@ module tb_mau_walk;
     case (in.mode)
       MEM_WHOLE: in.evl = (1 << $urandom_range(3)) * (VLEN / 8) / in.eew_bytes;
       MEM_MASK:  in.evl = $urandom_range(VLEN / 8, 1);
-      default:   in.evl = $urandom_range(max_evl, 1);
+      default:   in.evl = $urandom_range(max_evl < max_evl_knob ? max_evl : max_evl_knob, 1);
     endcase
     in.vstart = 0;
     if ($urandom_range(99) < vstart_pct) in.vstart = $urandom_range(in.evl + 1);
@@ -334,16 +354,14 @@ module tb_mau_walk;
     return in;
   endfunction
 
-  // Remember the push times of the first three instructions for the stream test
+  // Remember the push times of each stream group
   function automatic void record_stream(walk_instr instr);
-    int position;
-    position = -1;
-    foreach (stimulus[i]) if (stimulus[i] == instr) position = i;
-    if (position >= 0 && position < 3) begin
-      if (stream_pieces[position] == 0) stream_first[position] = cycle;
-      stream_last[position] = cycle;
-      stream_pieces[position]++;
-    end
+    int group;
+    if (!stream_group.exists(instr)) return;
+    group = stream_group[instr];
+    if (stream_pieces[group] == 0) stream_first[group] = cycle;
+    stream_last[group] = cycle;
+    stream_pieces[group]++;
   endfunction
 
   // Count the pieces of a queue entry that leave
@@ -533,7 +551,7 @@ module tb_mau_walk;
         if (msg != "")
           fail($sformatf("record %0d end: %s (%s)", walk_end_rec, msg, ex.instr.describe()));
         if (ex.cut) cuts_total++;
-        else if (!ex.saw_last) fault_ends_total++;
+        else if (!ex.saw_last && ex.pieces > 0) fault_ends_total++;
         instr_done++;
       end
       rec_state[walk_end_rec].walk_done <= 1'b1;
@@ -557,7 +575,7 @@ module tb_mau_walk;
     for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
       if (!rec_state[r].valid && expect_of[r] == null) free_rec = r;
     end
-    if (free_rec >= 0 && next_instr < stimulus.size() && $urandom_range(3) != 0) begin
+    if (free_rec >= 0 && next_instr < stimulus.size() && $urandom_range(99) < alloc_pct) begin
       walk_instr  in;
       rec_state_t st;
       in = stimulus[next_instr];
@@ -568,6 +586,7 @@ module tb_mau_walk;
       rec_state[free_rec] <= st;
       expect_of[free_rec] = new(in, free_rec);
       rec_seq[free_rec] <= seq_count++;
+      ready_at[free_rec] <= cycle + 1 + longint'($urandom_range(start_delay));
       mask_ready_at[free_rec] <= cycle + 1 + longint'($urandom_range(operand_delay));
       index_ready_at[free_rec] <= cycle + 1 + longint'($urandom_range(operand_delay));
       op_mask[free_rec] <= in.mask;
@@ -586,11 +605,11 @@ module tb_mau_walk;
       int position;
       r = model_rec[tlb_req.id];
       requested_once[r] = 1;
-      position = -1;
-      foreach (stimulus[i])
-      if (expect_of[r] != null && stimulus[i] == expect_of[r].instr) position = i;
-      if (position >= 0 && position < 3)
-        first_request[position] = int'(cycle - walk_start_cycle[r]);
+      if (expect_of[r] != null && stream_group.exists(expect_of[r].instr)) begin
+        position = stream_group[expect_of[r].instr];
+        if (first_request[position] < 0)
+          first_request[position] = int'(cycle - walk_start_cycle[r]);
+      end
     end
 
     // Pick kills and stops for the next cycle
@@ -686,6 +705,14 @@ module tb_mau_walk;
         mode_weights = '{2, 2, 2, 1, 0, 0};
         num_instr = 80;
       end
+      "indexed_kill": begin
+        mode_weights = '{0, 0, 1, 0, 0, 0};
+        max_evl_knob = 6;
+        kill_pct = 40;
+        stop_pct = 10;
+        queue_stall_pct = 50;
+        num_instr = 150;
+      end
       "kill_stop": begin
         kill_pct  = 15;
         stop_pct  = 15;
@@ -698,6 +725,7 @@ module tb_mau_walk;
         queue_stall_pct = 30;
         pop_pct = 40;
         operand_delay = 3;
+        start_delay = 2;
         fault_pct = 10;
         num_instr = 60;
       end
@@ -720,6 +748,7 @@ module tb_mau_walk;
         queue_stall_pct = 10;
         pop_pct = 80;
         operand_delay = 1;
+        start_delay = 1;
         num_instr = 150;
       end
       default: begin
@@ -731,41 +760,50 @@ module tb_mau_walk;
 
   // Measure streaming rates with hits and a ready queue
   task automatic run_stream();
-    walk_instr in;
-    longint span;
-    int pieces;
-    string names[3] = '{"unit-stride", "strided", "indexed"};
-    for (int kind = 0; kind < 3; kind++) begin
-      in = new();
-      in.mode = kind == 0 ? MEM_UNIT : kind == 1 ? MEM_STRIDED : MEM_INDEXED;
-      in.nf = 1;
-      in.eew = kind == 0 ? EEW_8 : EEW_32;
-      in.eew_bytes = 1 << int'(in.eew);
-      in.idx_eew = EEW_32;
-      in.evl = kind == 0 ? 256 : 64;
-      in.vstart = 0;
-      in.masked = 0;
-      in.base = 64'h0000_0040_0000_1000;
-      in.stride = 8;
-      for (int i = 0; i < VLEN; i++) in.index[i] = longint'(i) * 12 % 2048 * 4;
-      stimulus.push_back(in);
-    end
+    string names[STREAM_GROUPS] = '{
+        "unit-stride",
+        "whole-register",
+        "mask",
+        "strided",
+        "indexed",
+        "strided segment"
+    };
+    int counts[STREAM_GROUPS] = '{4, 2, 8, 4, 4, 4};
     tlb_latency = 1;
-    wait_idle();
-    for (int kind = 0; kind < 3; kind++) begin
-      span   = stream_last[kind] - stream_first[kind];
-      pieces = stream_pieces[kind];
-      $display("stream %s: %0d pieces in %0d cycles from first to last push", names[kind], pieces,
-               span + 1);
-      if (span + 1 != longint'(pieces))
-        fail($sformatf("%s does not stream one piece a cycle", names[kind]));
-    end
-    // The records unit needs a cycle after the intake, so the walk has two of the three cycles
-    for (int kind = 0; kind < 3; kind++) begin
-      $display("stream %s: first TLB request %0d cycles after its walk started", names[kind],
-               first_request[kind]);
-      if (first_request[kind] > 2 && (kind < 2 || test_name == "first_request_indexed"))
-        fail($sformatf("%s first TLB request later than 2 cycles", names[kind]));
+    alloc_pct   = 100;
+    for (int group = 0; group < STREAM_GROUPS; group++) begin
+      longint span;
+      first_request[group] = -1;
+      for (int n = 0; n < counts[group]; n++) begin
+        walk_instr in;
+        in = new();
+        in.mode = group == 0 ? MEM_UNIT : group == 1 ? MEM_WHOLE : group == 2 ? MEM_MASK
+            : group == 4 ? MEM_INDEXED : MEM_STRIDED;
+        in.nf = group == 5 ? 3 : 1;
+        in.eew = (group == 0 || group == 2) ? EEW_8 : group == 5 ? EEW_16 : EEW_32;
+        in.eew_bytes = 1 << int'(in.eew);
+        in.idx_eew = EEW_32;
+        in.evl = group == 0 ? 256 : group == 1 ? 64 : group == 2 ? 32 : group == 5 ? 8 : 16;
+        in.vstart = 0;
+        in.masked = 0;
+        in.base = 64'h0000_0040_0001_0000 + longint'(group * 4096 + n * 256);
+        in.stride = group == 5 ? 12 : 8;
+        for (int i = 0; i < VLEN; i++) in.index[i] = longint'(i * 12 % 1024 * 4);
+        stimulus.push_back(in);
+        stream_group[in] = group;
+      end
+      wait_idle();
+      span = stream_last[group] - stream_first[group] + 1;
+      $display("stream %s: %0d pieces of %0d instructions in %0d cycles from first to last push",
+               names[group], stream_pieces[group], counts[group], span);
+      if (span != longint'(stream_pieces[group]))
+        fail($sformatf("%s does not stream one piece a cycle", names[group]));
+
+      // The records unit needs a cycle after the intake, so the walk has two of the three cycles
+      $display("stream %s: first TLB request %0d cycles after its walk started", names[group],
+               first_request[group]);
+      if (first_request[group] > 2 && (group != 4 || test_name == "first_request_indexed"))
+        fail($sformatf("%s first TLB request later than 2 cycles", names[group]));
     end
   endtask
 
