@@ -512,9 +512,21 @@ module avc_mau_walk
   // Step the cursor
   vaddr_t next_block;
   vaddr_t new_addr;
-  logic   cursor_load;
+  logic cursor_load;
 
-  assign next_block = {cur_addr_r[VA_W-1:BLOCK_W] + (VA_W - BLOCK_W)'(1), BLOCK_W'(0)};
+  // Step to the next block with a prefix of carries
+  // Each bit flips when every bit below it is set, computed in parallel,
+  // because a rippled increment missed the cycle behind the cursor mux.
+  logic [BLOCK_ADDR_W-1:0] carry_in;
+
+  always_comb begin
+    carry_in[0] = 1'b1;
+    for (int k = 1; k < BLOCK_ADDR_W; k++) begin
+      carry_in[k] = &(cur_addr_r[VA_W-1:BLOCK_W] | ~((BLOCK_ADDR_W'(1) << k) - BLOCK_ADDR_W'(1)));
+    end
+  end
+
+  assign next_block = {cur_addr_r[VA_W-1:BLOCK_W] ^ carry_in, BLOCK_W'(0)};
   // Add the stride to the previous element, or the index to the base
   vaddr_t stride_addr;
   vaddr_t index_addr;
