@@ -424,7 +424,8 @@ module avc_mau_walk
   end
 
   // Load the first contiguous piece
-  // A nonzero vstart spends one cycle on its byte offset first.
+  // A nonzero vstart spends one cycle on its byte offset first. A record in
+  // that cycle is not gen_done, so the select still reads it.
   logic load_first;
   logic [BLOCK_W-1:0] base_offset;
   logic [WORD_W-1:0] first_word;
@@ -433,8 +434,6 @@ module avc_mau_walk
 
   assign load_first = contiguous && mask_ok
       && (start_walk ? (record.vstart == '0) : (same_walk && prep_r));
-
-  // A record in its prep cycle is never gen_done, so the select reads it.
 
   always_comb begin
     base_offset = record.start[BLOCK_W-1:0] - first_offset[BLOCK_W-1:0];
