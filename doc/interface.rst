@@ -1488,8 +1488,8 @@ it walks no further piece of it.
 Operands
 ~~~~~~~~
 
-A record with elements (vstart < evl) owes beats on the operand port, in this
-order:
+An instruction with elements (vstart < evl) owes beats on the operand port,
+in this order:
 
 1. one mask beat when ``masked`` is high, in which bit ``i`` belongs to
    element ``i``,
@@ -1498,13 +1498,13 @@ order:
    ``g`` holds ``index[i]`` for ``i`` in ``[g*Ei, (g+1)*Ei)`` at bits
    ``(i mod Ei)*8*2^idx_eew`` upwards.
 
-Other records owe nothing. The operand source sends the beats of records in
-their program order, never before the cycle after the instruction's transfer,
-and every beat of every instruction that becomes a record, also after the
-instruction has faulted, trapped, been trimmed or stopped, or retired. It
-sends none for an instruction without elements and none for a killed tag from
-the cycle after the broadcast. ``i_opnd_valid`` and ``i_opnd`` stay stable
-until the transfer, except that a beat of a killed tag is withdrawn.
+Other instructions owe nothing. The operand source sends the beats that each
+instruction owes, in program order, never before the cycle after the
+instruction's transfer. It sends them even after the instruction has
+faulted, trapped, been trimmed or stopped, or retired, and it sends none for
+a killed tag from the cycle after the broadcast. ``i_opnd_valid`` and
+``i_opnd`` stay stable until the transfer, except that a beat of a killed tag
+is withdrawn.
 
 The block holds two mask beats and two index beats. ``o_opnd_ready`` depends
 on neither ``i_opnd_valid`` nor ``i_opnd``. It is low in reset and while the
@@ -1583,7 +1583,7 @@ fires an assertion.
 Translation reports
 ~~~~~~~~~~~~~~~~~~~
 
-A piece is known once the answers of its page are in, or at once when it
+A piece is known once the answer for its page is in, or at once when it
 needs no lookup. Answers come back in any order, so pieces become known, and
 reports leave, in any element order.
 
@@ -1810,8 +1810,8 @@ Timing
      - One 32-byte access a cycle
    * - Strided or indexed, TLB hits, memory ready
      - One element, or one segment piece, a cycle
-   * - Instruction transfer in cycle t with vstart = 0 (TLB ready, a slot
-       free) to its first TLB request
+   * - Instruction transfer in cycle t with vstart = 0 and no operand beat
+       (TLB ready, a slot free) to its first TLB request
      - ``o_tlb_req_valid`` by t + 3
    * - Piece on a page already answered, walked in cycle t, to its report
      - By t + 2
@@ -1819,6 +1819,10 @@ Timing
      - The first two by t + 2, then two a cycle
    * - Kill broadcast in cycle t to the last report of a killed record
      - By t + 2
+
+An instruction that needs a mask or index beat is walked once the beat it
+needs is in, so its first request also waits for the operand source. An
+instruction with vstart > 0 that needs the multiply adds 2 cycles.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1993,6 +1997,13 @@ state.
      - walk, operand
      - The oldest record whose walk has not ended, once its start address
        is written. The walk serves only this record.
+   * - ``walk_next_valid``, ``walk_next_rec``
+     - records
+     - walk
+     - The record after ``walk_rec`` in program order whose walk has not
+       ended, once its start address is written. The walk reads its mask,
+       index and start while it finishes ``walk_rec``, so ``opnd_rec`` can
+       name it before ``walk_rec`` ends.
    * - ``walk_end``, ``walk_end_rec``
      - walk
      - records, operand
@@ -2016,8 +2027,8 @@ state.
    * - ``opnd_rec``, ``idx_req_valid``, ``idx_req_elem``
      - walk
      - operand
-     - Comb: the walk's record (``walk_rec``) and the element whose index
-       it needs
+     - Comb: the record whose operands the walk reads (``walk_rec`` or
+       ``walk_next_rec``) and the element whose index it needs
    * - ``mask_valid``, ``mask``
      - operand
      - walk

@@ -58,16 +58,16 @@ module avc_mau
     output xlate_t [XLATE_PORTS-1:0] o_xlate,
 
     // VCU notices
-    input logic                   i_kill_valid,
-    input logic [NUM_ENTRIES-1:0] i_kill_mask,
-    input logic                   i_ans_event_valid,
-    input answer_t                i_ans_event,
-    input logic                   i_irq_accept_valid,
-    input irq_accept_t            i_irq_accept,
-    input logic                   i_rel_valid,
-    input release_t               i_rel,
-    input logic                   i_ret_valid,
-    input retire_t                i_ret,
+    input logic                          i_kill_valid,
+    input logic        [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                          i_ans_event_valid,
+    input answer_t                       i_ans_event,
+    input logic                          i_irq_accept_valid,
+    input irq_accept_t                   i_irq_accept,
+    input logic                          i_rel_valid,
+    input release_t                      i_rel,
+    input logic                          i_ret_valid,
+    input retire_t                       i_ret,
 
     // Memory accesses
     output logic        o_mem_valid,
@@ -97,6 +97,8 @@ module avc_mau
   logic [NUM_ENTRIES-1:0] drain_killed;
   logic walk_valid;
   rec_idx_t walk_rec;
+  logic walk_next_valid;
+  rec_idx_t walk_next_rec;
 
   // No unit reads the same-cycle stop element or release update, because every unit uses the
   // registered values from the next cycle on.
@@ -227,7 +229,9 @@ module avc_mau
       .o_rec_release_value_now(rec_release_value_now),
       .o_drain_killed         (drain_killed),
       .o_walk_valid           (walk_valid),
-      .o_walk_rec             (walk_rec)
+      .o_walk_rec             (walk_rec),
+      .o_walk_next_valid      (walk_next_valid),
+      .o_walk_next_rec        (walk_next_rec)
   );
 
   avc_mau_operand u_operand (
@@ -269,6 +273,8 @@ module avc_mau
       .i_rec_stop_now   (rec_stop_now),
       .i_walk_valid     (walk_valid),
       .i_walk_rec       (walk_rec),
+      .i_walk_next_valid(walk_next_valid),
+      .i_walk_next_rec  (walk_next_rec),
       .o_walk_start     (walk_start),
       .o_walk_start_rec (walk_start_rec),
       .o_walk_end       (walk_end),
@@ -316,6 +322,7 @@ module avc_mau
   avc_mau_report u_report (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
       .i_entry_valid (entry_valid),
       .i_entry_piece (entry_piece),
       .i_entry_slot  (entry_slot),
@@ -409,12 +416,15 @@ module avc_mau
       && !o_tlb_req_valid && o_xlate_valid == '0 && !o_mem_valid);
 
   a_error_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      1'b1 |=> ($past(o_err_status) & ~o_err_status) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ($past(
+      o_err_status
+  ) & ~o_err_status) == '0);
 
   a_tlb_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tlb_req_valid && !i_tlb_req_ready |=> o_tlb_req_valid && $stable(o_tlb_req));
+      o_tlb_req_valid && !i_tlb_req_ready |=> o_tlb_req_valid && $stable(
+      o_tlb_req
+  ));
 
   a_memory_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_ready |-> o_mem_valid);
@@ -422,7 +432,9 @@ module avc_mau
   a_memory_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_valid && !i_mem_ready ##1 (rec_kill_now | rec_stop_now) == '0
-      |-> o_mem_valid && $stable(o_mem));
+      |-> o_mem_valid && $stable(
+      o_mem
+  ));
 
   a_killed_record_issues_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
