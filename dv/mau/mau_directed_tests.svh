@@ -713,6 +713,7 @@ class mau_errors_test extends mau_directed_test;
 
   int inject_from = NEVER;
   bit injected;
+  int injected_cycle;
   bit stray;
   int kind;
 
@@ -730,6 +731,9 @@ class mau_errors_test extends mau_directed_test;
       inject_from = env.cycle;
       while (!injected) env.wait_cycles(1);
       inject_from = NEVER;
+      while (env.cycle <= injected_cycle + 3 && !env.seen_errors[kind]) env.wait_cycles(1);
+      env.sb.check(env.seen_errors[kind], $sformatf("error bit %0d not set by 3 cycles after the input in cycle %0d",
+                                                    kind, injected_cycle));
       $display("cycle %0d: protocol error %0d sent, status %b", env.cycle, kind, env.seen_errors);
       foreach (ops[i]) wait_done(env, ops[i]);
     end
@@ -748,6 +752,7 @@ class mau_errors_test extends mau_directed_test;
             in.tlb_rsp_valid = 1'b1;
             in.tlb_rsp.id = lookup_id_t'(id);
             injected = 1'b1;
+            injected_cycle = env.cycle;
             return;
           end
       end
@@ -780,6 +785,7 @@ class mau_errors_test extends mau_directed_test;
 
   // A foreign beat or instruction counts once taken; a stray ready once valid was low
   virtual function void observe(mau_env env, mau_in_t in, mau_out_t out);
+    if (!injected) injected_cycle = env.cycle;
     if (env.vcu.foreign_beat && in.opnd_valid && out.opnd_ready) injected = 1'b1;
     if (env.vcu.foreign_instr && in.instr_valid && out.instr_ready) injected = 1'b1;
     if (stray) begin
