@@ -1,7 +1,6 @@
 // Environment: models, reference model and cycle loop
 
 class mau_env;
-  static mau_env current;
   mau_knobs knobs;
   mau_page_map map;
   mau_ref_model model;
@@ -27,7 +26,6 @@ class mau_env;
   // The follower takes its VCU side from a real VCU
   function new(mau_test test, bit follower = 1'b0);
     this.test = test;
-    current = this;
     knobs = new();
     if (!knobs.randomize()) $fatal(1, "knob randomization failed");
     map = new();

@@ -42,7 +42,7 @@ class mau_knobs;
   int max_cycles = 200000;
   int stall_cycles = 3000;
   int max_errors = 20;
-  int progress_every = 5000;
+  int progress_every = 1000;
   int reset_cycles = 4;
   int pages = 48;
 

@@ -39,7 +39,6 @@ class mau_op;
   int disp_cycle = -1;
   bit accepted;
   int intake_cycle = -1;
-  bit presented_once;
   bit resolved;
   bit answered;
   int answer_cycle = -1;
@@ -61,9 +60,6 @@ class mau_op;
 
   // Test controls of the VCU model
   bit hold_release;
-  bit hold_answer;
-  bit hold_retire;
-  bit hold_present;
 
   // Reports seen
   bit reported[MAX_ELEMS];

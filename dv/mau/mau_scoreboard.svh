@@ -24,7 +24,6 @@ class mau_scoreboard;
 
   // Kill cutoff figures
   int kill_report_late = -1;
-  int kill_access_late = -1;
 
   function new(mau_page_map map);
     this.map = map;
@@ -149,7 +148,6 @@ class mau_scoreboard;
       foreach (vcu.all_ops[i])
         if (vcu.all_ops[i].tag == a.tag && vcu.all_ops[i].killed && vcu.all_ops[i].accepted
             && cycle >= vcu.all_ops[i].kill_cycle && cycle - vcu.all_ops[i].kill_cycle < 64) begin
-          kill_access_late = max2(kill_access_late, cycle - vcu.all_ops[i].kill_cycle);
           fail($sformatf("access %s for %s, %0d cycles after its kill broadcast", seen, vcu.all_ops[i].name(),
                          cycle - vcu.all_ops[i].kill_cycle));
           return null;

@@ -23,15 +23,12 @@ class mau_tlb_model;
   mau_lookup_t owed[$];
   bit outstanding[NUM_LOOKUPS];
   bit known_pages[logic [VPN_W-1:0]];
-  bit ready_now;
   bit offered;
   tlb_req_t offer;
 
-  // Figures: every request and response with its cycle
+  // Figures: the latest request and the answer cycle of each page
   int requests;
   int responses;
-  int request_cycles[$];
-  logic [VPN_W-1:0] request_vpns[$];
   int response_cycles[logic [VPN_W-1:0]];
   int last_request_cycle = -1;
 
@@ -52,8 +49,7 @@ class mau_tlb_model;
 
   function void drive(ref mau_in_t in);
     int pick[$];
-    ready_now = chance(ready_pct);
-    in.tlb_req_ready = ready_now;
+    in.tlb_req_ready = chance(ready_pct);
     in.tlb_rsp_valid = 1'b0;
     in.tlb_rsp = random_tlb_rsp_t();
     if (hold) return;
@@ -106,8 +102,6 @@ class mau_tlb_model;
     outstanding[req.id] = 1'b1;
     owed.push_back(lookup);
     requests++;
-    request_cycles.push_back(cycle);
-    request_vpns.push_back(req.vpn);
     last_request_cycle = cycle;
   endfunction
 

@@ -62,7 +62,6 @@ class mau_vcu_model;
   int kills;
   int killed_ops;
   int beats;
-  int instrs;
   int retire_kill_same_cycle;
   int killed_instr_presented;
   int killed_beat_presented;
@@ -142,12 +141,11 @@ class mau_vcu_model;
     in.opnd = random_mau_operand_t();
 
     // Instruction source holds a presented instruction until it is taken
-    if (instr_q.size() > 0 && !instr_q[0].hold_present && cycle >= instr_q[0].present_cycle
+    if (instr_q.size() > 0 && cycle >= instr_q[0].present_cycle
         && (instr_presenting || !chance(knobs.instr_gap_pct))) begin
       instr_presenting = 1'b1;
       in.instr_valid = 1'b1;
       in.instr = instr_q[0].payload();
-      instr_q[0].presented_once = 1'b1;
     end
     if (beat_op.size() > 0 && beat_op[0].accepted && cycle > beat_op[0].intake_cycle
         && (beat_presenting || !chance(knobs.opnd_gap_pct))) begin
@@ -177,7 +175,6 @@ class mau_vcu_model;
       op.accepted = !(op.killed && op.kill_cycle == cycle);
       op.intake_cycle = cycle;
       if (op.accepted) intake_order.push_back(op);
-      instrs++;
     end
     if (in.opnd_valid === 1'b1 && out.opnd_ready === 1'b1 && !foreign_beat) begin
       mau_op op = beat_op.pop_front();
@@ -291,7 +288,6 @@ class mau_vcu_model;
     foreach (entries[i]) begin
       mau_op op = entries[i];
       if (op.answered) continue;
-      if (op.hold_answer) break;
       if (op.phantom || !op.has_elements() || is_cleared(op)) begin
         op.answered = 1'b1;
         op.answer_cycle = cycle;
@@ -471,7 +467,7 @@ class mau_vcu_model;
     mau_op op;
     if (entries.size() == 0) return;
     op = entries[0];
-    if (!op.answered || op.hold_retire || cycle < op.answer_cycle + op.seed % (knobs.retire_delay_max + 1))
+    if (!op.answered || cycle < op.answer_cycle + op.seed % (knobs.retire_delay_max + 1))
       return;
     if (op == decided || op == irq_point) return;
     if (!op.phantom) begin

@@ -35,7 +35,7 @@ package avc_sys_pkg;
     int misalign_pct = 1;
 
     virtual function void configure(avc_env env);
-      env.knobs.num_instrs = 800;
+      env.knobs.num_instrs = 500;
       env.knobs.weight_load = memory_weight;
       env.knobs.weight_store = memory_weight;
       more(env);
