@@ -249,7 +249,9 @@ class mau_env;
       // Outputs must be known out of reset
       if ($isunknown({out.instr_ready, out.opnd_ready, out.tlb_req_valid, out.xlate_valid, out.mem_valid,
                       out.err_status}))
-        sb.fail($sformatf("a valid, ready or error output is unknown: instr_ready %b opnd_ready %b tlb %b xlate %b mem %b err %b", out.instr_ready, out.opnd_ready, out.tlb_req_valid, out.xlate_valid, out.mem_valid, out.err_status));
+        sb.fail($sformatf({"a valid, ready or error output is unknown: instr_ready %b opnd_ready %b ",
+                           "tlb %b xlate %b mem %b err %b"}, out.instr_ready, out.opnd_ready,
+                          out.tlb_req_valid, out.xlate_valid, out.mem_valid, out.err_status));
       vcu.observe(in, out);
       tlb.observe(in, out);
       for (int p = 0; p < XLATE_PORTS; p++)
