@@ -1,7 +1,6 @@
 // Environment: models, reference model and cycle loop
 
 class mau_env;
-  static mau_env current;
   mau_knobs knobs;
   mau_page_map map;
   mau_ref_model model;
@@ -27,7 +26,6 @@ class mau_env;
   // The follower takes its VCU side from a real VCU
   function new(mau_test test, bit follower = 1'b0);
     this.test = test;
-    current = this;
     knobs = new();
     if (!knobs.randomize()) $fatal(1, "knob randomization failed");
     map = new();
@@ -251,7 +249,9 @@ class mau_env;
       // Outputs must be known out of reset
       if ($isunknown({out.instr_ready, out.opnd_ready, out.tlb_req_valid, out.xlate_valid, out.mem_valid,
                       out.err_status}))
-        sb.fail("a valid, ready or error output is unknown");
+        sb.fail($sformatf({"a valid, ready or error output is unknown: instr_ready %b opnd_ready %b ",
+                           "tlb %b xlate %b mem %b err %b"}, out.instr_ready, out.opnd_ready,
+                          out.tlb_req_valid, out.xlate_valid, out.mem_valid, out.err_status));
       vcu.observe(in, out);
       tlb.observe(in, out);
       for (int p = 0; p < XLATE_PORTS; p++)

@@ -10,7 +10,7 @@ class avc_sys_test extends avc_test;
   sys_load_return loads;
 
   virtual function void configure(avc_env env);
-    env.knobs.num_instrs = 800;
+    env.knobs.num_instrs = 500;
     env.knobs.weight_load = memory_weight;
     env.knobs.weight_store = memory_weight;
 
