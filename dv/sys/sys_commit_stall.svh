@@ -412,8 +412,10 @@ class avc_sys_commit_stall_test extends avc_sys_test;
       bit active = unit.request_on || unit.writing.size() > 0 || in.cpl_valid[fu] === 1'b1;
       foreach (unit.waiting[i]) if (unit.waiting[i].ready_cycle != NEVER) active = 1'b1;
       if (active) meter.busy[fu]++;
-      if (in.wr_req_valid[fu] === 1'b1 && out.wr_grant[fu] !== 1'b1)
-        meter.stalls[fu][classify(env, fu, in.wr_req[fu])]++;
+      if (in.wr_req_valid[fu] === 1'b1 && out.wr_grant[fu] !== 1'b1) begin
+        sys_stall_cause_e cause = classify(env, fu, in.wr_req[fu]);
+        meter.stalls[fu][cause]++;
+      end
     end
     if (in.disp_valid === 1'b1 && out.disp_ready !== 1'b1 && env.model.size() == NUM_ENTRIES) begin
       avc_trap_entry head = env.model.at(0);
