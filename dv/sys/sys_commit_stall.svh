@@ -436,7 +436,15 @@ class avc_sys_commit_stall_test extends avc_sys_test;
     end
   endfunction
 
+  function longint fu_stalls(int run, int fu);
+    longint sum = 0;
+    for (int c = 0; c < SYS_STALL_CAUSES; c++)
+      if (sys_stall_meter::counts_as_commit(sys_stall_cause_e'(c))) sum += meters[run].stalls[fu][c];
+    return sum;
+  endfunction
+
   virtual function void final_check(avc_env env);
+    string names[NUM_FUS] = '{"load", "store", "mac", "alu", "perm"};
     $display("commit stalls | translation model | memory address unit, TLB hits");
     $display("commit stalls | %0.2f%% (%0d of %0d) | %0.2f%% (%0d of %0d) of FU busy cycles, target 2%% with the translation model",
              meters[0].figure(), meters[0].stall_total(), meters[0].busy_total(), meters[1].figure(),
@@ -445,6 +453,9 @@ class avc_sys_commit_stall_test extends avc_sys_test;
       if (meters[0].by_cause(sys_stall_cause_e'(c)) + meters[1].by_cause(sys_stall_cause_e'(c)) > 0)
         $display("commit stalls | %0d | %0d cycles, %s", meters[0].by_cause(sys_stall_cause_e'(c)),
                  meters[1].by_cause(sys_stall_cause_e'(c)), cause_name(sys_stall_cause_e'(c)));
+    for (int fu = 0; fu < NUM_FUS; fu++)
+      $display("commit stalls | %0d of %0d | %0d of %0d cycles, FU %0d (%s) stalled of busy", fu_stalls(0, fu),
+               meters[0].busy[fu], fu_stalls(1, fu), meters[1].busy[fu], fu, names[fu]);
     $display("commit stalls | %0d | %0d cycles in the run", meters[0].cycles, meters[1].cycles);
     $display("commit stalls | %0.1f, at most %0d | %0.1f, at most %0d cycles from dispatch to a translation report",
              meters[0].xlate_count > 0 ? real'(meters[0].xlate_sum) / meters[0].xlate_count : 0.0, meters[0].xlate_worst,
