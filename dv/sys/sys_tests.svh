@@ -30,8 +30,8 @@ class avc_sys_test extends avc_test;
     menv.knobs.fault_pct = fault_pct;
     menv.knobs.misalign_pct = misalign_pct;
     menv.knobs.phantom_pct = 0;
-    menv.knobs.stall_cycles = 20000;
-    menv.knobs.max_cycles = 1000000;
+    menv.knobs.stall_cycles = 4000;
+    menv.knobs.max_cycles = 200000;
     menv.knobs.progress_every = 0;
     menv.apply_knobs();
   endfunction
@@ -52,7 +52,7 @@ class avc_sys_test extends avc_test;
   virtual function void shape_op(mau_env menv, mau_op op);
   endfunction
 
-  // Phase figures printed at the end
+  // Figures printed at the end
   virtual function void report(avc_env env, mau_env menv, sys_load_return loads);
   endfunction
 endclass
