@@ -145,10 +145,16 @@ module avc_mau_intake
   rec_idx_t product_rec_r;
   vaddr_t product_base_r;
   vaddr_t product_low_r;
-  vaddr_t product_high_r;
+  logic [VA_W-HALF_W-1:0] product_high_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The top bits of the upper product shift out of the address.
+  vaddr_t high_product;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign high_product = capture_step_r * VA_W'(capture_vstart_r[VSTART_W-1:HALF_W]);
 
   avc_clock_gate #(
-      .FLOPS(REC_W + 3 * VA_W)
+      .FLOPS(REC_W + 3 * VA_W - HALF_W)
   ) u_product_gate (
       .i_clk    (i_clk),
       .i_enable (capture_valid_r),
@@ -160,7 +166,7 @@ module avc_mau_intake
     product_rec_r  <= capture_rec_r;
     product_base_r <= capture_base_r;
     product_low_r  <= capture_step_r * VA_W'(capture_vstart_r[HALF_W-1:0]);
-    product_high_r <= capture_step_r * VA_W'(capture_vstart_r[VSTART_W-1:HALF_W]);
+    product_high_r <= high_product[VA_W-HALF_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -175,7 +181,7 @@ module avc_mau_intake
 
   assign o_start_valid = product_valid_r;
   assign o_start_rec   = product_rec_r;
-  assign o_start_addr  = product_base_r + product_low_r + (product_high_r << HALF_W);
+  assign o_start_addr  = product_base_r + product_low_r + {product_high_r, HALF_W'(0)};
 
   // Flag inconsistent fields
   logic fields_error_r;
