@@ -19,8 +19,9 @@ module avc_mau_walk
     input logic [NUM_RECORDS-1:0] i_rec_stop_now,
     input logic i_walk_valid,
     input rec_idx_t i_walk_rec,
-    input logic i_walk_next_valid,
-    input rec_idx_t i_walk_next_rec,
+    // The next walk record defaults to none, which costs one cycle between walks.
+    input logic i_walk_next_valid = 1'b0,
+    input rec_idx_t i_walk_next_rec = '0,
     output logic o_walk_start,
     output rec_idx_t o_walk_start_rec,
     output logic o_walk_end,
