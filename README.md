@@ -210,18 +210,14 @@ the gate-level run of `random_mix`.
 - The top-level testbench reads `total_flops` and `enabled_flops` of the design
   in its power tests. A netlist lacks them, so the gate-level copies declare
   both as zero, and a power test run on a netlist fails.
-- Memory address unit: three or more instructions with vstart above 0 that
-  arrive in consecutive cycles fire the records unit's assertion
-  `a_start_to_waiting_record`. Reports and accesses still match the reference
-  model. Every random MAU test and every system test that meets the case is
-  listed as known in `dv/tests.list`.
-- Memory address unit: the walk idles one cycle between instructions, so
-  back-to-back unit-stride, whole-register, strided and indexed streams lose
-  one access per instruction and `vlm.v` streams run at one access every 2
-  cycles, against one a cycle (`mau_fig_streaming`, `mau_fig_strided`).
+- Memory address unit: back-to-back `vlm.v` loads run at 8 accesses in 9
+  cycles with TLB hits and a ready port, against one a cycle. With all 8
+  records in use, the intake takes no instruction in one cycle of every nine
+  (`mau_fig_streaming`).
 - Memory address unit: a masked or indexed instruction sends its first TLB
   request 4 to 6 cycles after its transfer when its beats come in the next
-  cycle, against 3 (`mau_fig_first_request_operands`).
+  cycle, against 3. The specification now bounds the figure to instructions
+  without operand beats (`mau_fig_first_request_operands`).
 - The system bench (`tb_sys`) does not make loads wait for their data, so a
   load can retire in the VCU before the MAU has issued all its accesses. The
   MAU scoreboard then checks the accesses that still come but does not
