@@ -182,11 +182,16 @@ cycle on. Every test also has a cycle watchdog.
    * - Reset and errors
      - ``mau_reset_first_cycle``, ``mau_reset_midtraffic``, ``mau_errors``
      - Reset in mid-traffic with an instruction in the first cycle after it,
-       and every sticky error bit
+       and every sticky error bit within 3 cycles
+   * - Operand beats
+     - ``mau_beats_after_retire``
+     - A trapped indexed load that retires with beats still owed while a new
+       indexed instruction takes its tag
    * - Random
-     - ``mau_random_mix``, ``mau_random_kills``
+     - ``mau_random_mix``, ``mau_random_kills``, ``mau_random_stress``
      - Random traffic on every port with backpressure, faults, flushes,
-       interrupts and knobs that change during the run
+       interrupts and knobs that change during the run, killed instructions
+       fetched again, and a slow TLB and memory port with long misses
    * - Figures
      - ``mau_fig_streaming``, ``mau_fig_strided``, ``mau_fig_first_request``,
        ``mau_fig_first_request_operands``, ``mau_fig_known_page``,

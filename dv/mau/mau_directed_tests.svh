@@ -402,6 +402,44 @@ class mau_m7_kill_mid_beats_test extends mau_directed_test;
   endfunction
 endclass
 
+// A trapped indexed load retires with beats still owed, and its tag comes back to a new one
+class mau_beats_after_retire_test extends mau_directed_test;
+  `mau_register_test(mau_beats_after_retire_test, "mau_beats_after_retire")
+
+  virtual task run(mau_env env);
+    for (int round = 0; round < 3; round++) begin
+      mau_op trapped = make(1'b0, MEM_INDEXED, EEW_32, 32, page(round * 8));
+      mau_op reuse;
+      trapped.idx_eew = EEW_64;
+      trapped.masked = round == 1;
+      for (int i = 0; i < 32; i++) trapped.index[i] = VA_W'(i * 8);
+      trapped.index[0] = 64'd2;
+      expect_stop(trapped, ANS_TRAP, 0);
+
+      // Slow beats, so that most of them are still owed when the load retires
+      env.knobs.opnd_gap_pct = 90;
+      void'(send(env, trapped));
+      env.wait_retired(trapped);
+      $display("cycle %0d: %s retired with %0d beats owed", env.cycle, trapped.name(), trapped.beats_left);
+      env.sb.check(trapped.beats_left > 0, "the trapped load owed no beats at its retirement");
+
+      // Walk the tags round to the trapped one
+      for (int i = 0; i < NUM_ENTRIES - 1; i++) void'(env.arith());
+      reuse = make(round == 2, MEM_INDEXED, EEW_16, 24, page(round * 8 + 4));
+      reuse.idx_eew = EEW_32;
+      for (int i = 0; i < 24; i++) reuse.index[i] = VA_W'(i * 6);
+      void'(send(env, reuse));
+      expect_stop(reuse, ANS_NONE);
+      while (!reuse.dispatched) env.wait_cycles(1);
+      env.sb.check(reuse.tag == trapped.tag, $sformatf("reused tag %0d, expected %0d", reuse.tag, trapped.tag));
+      $display("cycle %0d: %s takes the tag with %0d beats of the trapped load still owed", env.cycle, reuse.name(),
+               trapped.beats_left);
+      env.knobs.opnd_gap_pct = 0;
+      wait_done(env, reuse);
+    end
+  endtask
+endclass
+
 // An indexed access whose lower fault arrives after a higher one
 class mau_indexed_late_fault_test extends mau_directed_test;
   `mau_register_test(mau_indexed_late_fault_test, "mau_indexed_late_fault")

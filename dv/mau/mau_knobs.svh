@@ -32,9 +32,11 @@ class mau_knobs;
   rand int unsigned weight_whole;
   rand int unsigned weight_mask;
 
-  // Kills and interrupts per thousand cycles, off unless a test sets them
+  // Kills and interrupts per thousand cycles, off unless a test sets them, and whether
+  // killed instructions are fetched again
   int flush_pm;
   int irq_pm;
+  bit refetch;
 
   // Run control, set by the test
   int num_ops = 300;

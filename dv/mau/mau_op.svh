@@ -84,6 +84,25 @@ class mau_op;
     foreach (index[i]) index[i] = '0;
   endfunction
 
+  // Same instruction, fetched again after a kill
+  function mau_op copy();
+    mau_op again = new();
+    again.store = store;
+    again.mode = mode;
+    again.nf = nf;
+    again.eew = eew;
+    again.idx_eew = idx_eew;
+    again.evl = evl;
+    again.vstart = vstart;
+    again.masked = masked;
+    again.base = base;
+    again.stride = stride;
+    again.mask = mask;
+    again.index = index;
+    again.phantom = phantom;
+    return again;
+  endfunction
+
   function int eb();
     return eew_bytes(eew);
   endfunction

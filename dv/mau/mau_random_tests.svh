@@ -39,6 +39,7 @@ class mau_random_kills_test extends mau_random_mix_test;
     env.knobs.fault_pct = urange(3, 10);
     env.knobs.misalign_pct = urange(1, 5);
     env.knobs.weight_fof = urange(3, 8);
+    env.knobs.refetch = 1'b1;
   endfunction
 endclass
 
@@ -82,5 +83,23 @@ class mau_reset_midtraffic_test extends mau_test;
   virtual function void final_check(mau_env env);
     $display("stats: %0d resets, %0d instructions presented in the first cycle after one", env.sb.resets, presented);
     env.sb.check(env.sb.resets > 0, "no reset was applied");
+  endfunction
+endclass
+
+// Slow TLB and memory port, long misses, segments and masks, with kills
+class mau_random_stress_test extends mau_random_kills_test;
+  `mau_register_test(mau_random_stress_test, "mau_random_stress")
+
+  virtual function void configure_more(mau_env env);
+    super.configure_more(env);
+    env.knobs.num_ops = 250;
+    env.knobs.tlb_ready_pct = urange(15, 40);
+    env.knobs.tlb_hit_pct = urange(0, 30);
+    env.knobs.tlb_miss_max = urange(30, 80);
+    env.knobs.mem_ready_pct = urange(10, 35);
+    env.knobs.segment_pct = urange(40, 70);
+    env.knobs.masked_pct = urange(40, 70);
+    env.knobs.opnd_gap_pct = urange(30, 70);
+    env.knobs.vstart_pct = urange(10, 30);
   endfunction
 endclass

@@ -352,6 +352,7 @@ class mau_vcu_model;
     next_tag = entries[at].tag;
     for (int i = entries.size() - 1; i >= at; i--) begin
       mau_op op = entries[i];
+      if (knobs.refetch) pending.push_front(op.copy());
       kill_mask_next[op.tag] = 1'b1;
       op.killed = 1'b1;
       op.kill_cycle = next;
