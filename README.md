@@ -224,7 +224,3 @@ the gate-level run of `random_mix`.
   request 4 to 6 cycles after its transfer when its beats come in the next
   cycle, against 3. The specification now bounds the figure to instructions
   without operand beats (`mau_fig_first_request_operands`).
-- The system bench (`tb_sys`) does not make loads wait for their data, so a
-  load can retire in the VCU before the MAU has issued all its accesses. The
-  MAU scoreboard then checks the accesses that still come but does not
-  require them.
