@@ -203,11 +203,36 @@ cycle on. Every test also has a cycle watchdog.
 scalar core, functional-unit and clock-gate models drive the VCU, the MAU's
 reports are the VCU's translation reports, and the VCU's notices drive the
 MAU. Both scoreboards run, the MAU's following the real VCU's dispatches and
-notices. The functional-unit models do not wait for load data, so a load can
-retire before its accesses, and the MAU scoreboard then no longer requires
-them. ``sys_random_mix``, ``sys_faults`` and ``sys_flush_irq`` run
-memory-heavy mixes with page and misalignment faults, flushes and
-interrupts.
+notices. The memory model returns load data 20 cycles after each access and
+drops the data of killed accesses, and the load FU model completes a granted
+group only once every access of its elements below the stop has returned, so
+the MAU scoreboard requires every load access up to the stop. The scalar core
+model holds a resumed instruction until its stopped point has retired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``sys_random_mix``, ``sys_faults``, ``sys_flush_irq``
+     - Memory-heavy mixes with page and misalignment faults, flushes and
+       interrupts
+   * - ``sys_random_mem``
+     - Loads and stores about three to one against arithmetic, page and
+       misalignment faults, fault-only-first loads and unit-stride accesses
+       that cross into a faulting page (trims and traps inside the
+       instruction), resumed traps, flushes and interrupts
+   * - ``sys_mem_from_zero``
+     - The same mix with vstart 0 only and no resumed instruction
+   * - ``sys_reset_midtraffic``
+     - The same mix with 4 to 6 resets of both blocks in mid-traffic and a
+       dispatch in the first cycle after each
+   * - ``sys_commit_stall``
+     - The ``commit_stall`` program, run with the translation model and then,
+       after a reset, through the MAU with TLB hits and a ready memory port,
+       where load groups ask to write when their data returns. Both figures
+       are printed side by side as information, because the target is defined
+       with the translation model.
 
 ``make replay`` runs bare-metal RVV programs under QEMU and replays their
 logged instruction streams and fault points into the block, which must match
