@@ -136,9 +136,18 @@ class avc_sys_random_mem_test extends avc_sys_test;
     else trap_setups++;
   endfunction
 
+  // Every kind of stop and kill the mix is for must have met both blocks
   virtual function void report(avc_env env, mau_env menv, sys_load_return loads);
+    string missing = "";
     $display("system: %0d fault-only-first loads and %0d other accesses cross into a faulting page",
              trim_setups, trap_setups);
+    if (menv.vcu.traps == 0) missing = {missing, " trap"};
+    if (menv.vcu.trims == 0) missing = {missing, " trim"};
+    if (menv.vcu.interrupts == 0) missing = {missing, " interrupt stop"};
+    if (env.scalar.flushes == 0) missing = {missing, " flush"};
+    if (menv.sb.store_accesses == 0) missing = {missing, " store access"};
+    if (loads.loads == 0) missing = {missing, " load access"};
+    env.sb.check(missing == "", {"the run saw no", missing});
   endfunction
 endclass
 
