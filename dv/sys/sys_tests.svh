@@ -210,3 +210,25 @@ class avc_sys_reset_midtraffic_test extends avc_sys_random_mem_test;
     env.wait_idle();
   endtask
 endclass
+
+// The same mix behind a slow memory port and a TLB that mostly misses, so the piece queue
+// fills, younger loads wait behind stores for their release and load groups wait long for data
+class avc_sys_mem_backpressure_test extends avc_sys_random_mem_test;
+  `avc_register_test(avc_sys_mem_backpressure_test, "sys_mem_backpressure")
+
+  virtual function void configure_mau(mau_env menv);
+    super.configure_mau(menv);
+    menv.knobs.mem_ready_pct = urange(10, 25);
+    menv.knobs.tlb_ready_pct = urange(20, 50);
+    menv.knobs.tlb_hit_pct = urange(5, 30);
+    menv.knobs.tlb_miss_max = urange(30, 60);
+    menv.knobs.max_cycles = 120000;
+    menv.apply_knobs();
+  endfunction
+
+  virtual function void more(avc_env env);
+    super.more(env);
+    env.knobs.num_instrs = 400;
+    env.knobs.max_cycles = 120000;
+  endfunction
+endclass
