@@ -116,6 +116,20 @@ module tb_sys;
     mau_in.ret = vcu_out.ret;
   endfunction
 
+  // Match a trap or trim with the lowest fault that the page map gives the instruction
+  function automatic void check_event(mau_env menv, mau_vcu_follower follower, answer_t answer);
+    mau_op op = follower.live_op(answer.tag, int'(answer.stag));
+    int at = answer.kind == ANS_TRIM ? int'(answer.vl) : int'(answer.vstart);
+    if (op == null || op.stopped) return;
+    menv.sb.check(at == op.fault_elem && (answer.kind == ANS_TRIM
+                  || answer.cause == op.elem_cause[at] && answer.tval == op.elem_tval[at]),
+                  $sformatf("VCU %s at %0d cause %0d tval %h for %s, whose lowest fault is at %0d", answer.kind.name(),
+                            at, answer.cause, answer.tval, op.name(), op.fault_elem));
+    events_checked++;
+  endfunction
+
+  int events_checked;
+
   // Test selection and the cycle loop
   initial begin
     string name;
@@ -175,6 +189,7 @@ module tb_sys;
 
       // The VCU's notices name instructions from before this cycle's dispatch
       if (vcu_in.rst_n === 1'b1) begin
+        if (vcu_out.ans_event_valid === 1'b1 && sys.through_mau) check_event(menv, follower, vcu_out.ans_event);
         follower.cycle = menv.cycle;
         follower.follow(vcu_out.ret_valid, vcu_out.ret, vcu_out.kill_valid, vcu_out.kill_mask,
                         vcu_out.ans_event_valid, vcu_out.ans_event, vcu_out.irq_accept_valid,
@@ -211,7 +226,7 @@ module tb_sys;
       #(HALF_PERIOD / 8);
       mau_in.mem_ready = menv.mem_ready(mau_in, mau_out);
     end
-    $display("system: %s", loads.counts());
+    $display("system: %s, %0d traps and trims matched with the page map", loads.counts(), events_checked);
     sys.report(env, menv, loads);
     vcu_clean = env.finish();
     mau_clean = menv.finish();
