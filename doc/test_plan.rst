@@ -207,7 +207,9 @@ notices. The memory model returns load data 20 cycles after each access and
 drops the data of killed accesses, and the load FU model completes a granted
 group only once every access of its elements below the stop has returned, so
 the MAU scoreboard requires every load access up to the stop. The scalar core
-model holds a resumed instruction until its stopped point has retired.
+model holds a resumed instruction until its stopped point has retired. Every
+trap and trim on the VCU's answer port must name the lowest fault that the
+page map gives the instruction, with its cause and tval.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +226,9 @@ model holds a resumed instruction until its stopped point has retired.
        instruction), resumed traps, flushes and interrupts
    * - ``sys_mem_from_zero``
      - The same mix with vstart 0 only and no resumed instruction
+   * - ``sys_mem_backpressure``
+     - The same mix behind a memory port ready in 10 to 25% of cycles and a
+       TLB that mostly misses
    * - ``sys_reset_midtraffic``
      - The same mix with 4 to 6 resets of both blocks in mid-traffic and a
        dispatch in the first cycle after each
