@@ -1,4 +1,4 @@
-// Environment: models, reference model and cycle loop
+// Memory address unit environment
 
 class mau_env;
   mau_knobs knobs;

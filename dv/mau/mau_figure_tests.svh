@@ -1,4 +1,4 @@
-// Timing figures, measured with TLB hits and a ready memory port
+// Timing figure tests
 
 class mau_figure_test extends mau_directed_test;
   virtual function void setup(mau_env env);

@@ -1,4 +1,4 @@
-// Test knobs, randomized once per run
+// Test knobs
 
 class mau_knobs;
   // Sources and the VCU

@@ -1,4 +1,4 @@
-// Memory port: backpressure and the load return path
+// Memory port model
 
 typedef struct {
   mau_op op;

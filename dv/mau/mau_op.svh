@@ -1,4 +1,4 @@
-// One memory instruction, its expected outcome and what was seen of it
+// Memory instruction
 
 class mau_op;
   static int next_seq;

@@ -1,4 +1,4 @@
-// Page map: random physical pages and whole-page faults
+// Page map
 
 typedef struct {
   logic [PPN_W-1:0] ppn;

@@ -1,4 +1,4 @@
-// Reference model: expected reports and accesses of one instruction
+// Memory address unit reference model
 
 class mau_ref_model;
   mau_page_map map;

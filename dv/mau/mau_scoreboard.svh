@@ -1,4 +1,4 @@
-// Scoreboard: reports and accesses against the reference model
+// Memory address unit scoreboard
 
 typedef class mau_vcu_model;
 

@@ -1,4 +1,4 @@
-// TLB: page lookups answered once each, with random latency and in any order
+// TLB model
 
 typedef struct {
   lookup_id_t id;

@@ -1,4 +1,4 @@
-// VCU side taken from a real VCU: its dispatches and notices drive the records' states
+// VCU side taken from a real VCU
 
 class mau_vcu_follower extends mau_vcu_model;
   function new(mau_knobs knobs, mau_scoreboard sb, mau_ref_model model, mau_tlb_model tlb);

@@ -1,4 +1,4 @@
-// VCU side: tags, notices, and the instruction and operand sources
+// VCU side model
 
 class mau_vcu_model;
   mau_knobs knobs;
