@@ -363,7 +363,7 @@ class mau_m7_kill_mid_beats_test extends mau_directed_test;
     mau_op op;
     mau_op next;
     for (int round = 0; round < 4; round++) begin
-      // Kill with beats left; the source can still present one in the broadcast cycle
+      // Kill with beats left, one of them perhaps in the broadcast cycle
       env.knobs.opnd_gap_pct = 60;
       op = send(env, gather(round * 10, 32, round % 2));
       next = send(env, gather(round * 10 + 4, 16));
@@ -821,7 +821,7 @@ class mau_errors_test extends mau_directed_test;
     endcase
   endfunction
 
-  // A foreign beat or instruction counts once taken; a stray ready once valid was low
+  // Count an injection once it is taken
   virtual function void observe(mau_env env, mau_in_t in, mau_out_t out);
     if (!injected) injected_cycle = env.cycle;
     if (env.vcu.foreign_beat && in.opnd_valid && out.opnd_ready) injected = 1'b1;

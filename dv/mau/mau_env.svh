@@ -193,7 +193,7 @@ class mau_env;
     end
   endfunction
 
-  // Inputs for this cycle; reset cycles get random inputs
+  // Drive this cycle's inputs
   function void drive(ref mau_in_t in);
     in = random_mau_in_t();
     in.test_en = 1'b0;

@@ -42,7 +42,7 @@ class mau_mem_model;
     willing = chance(ready_pct);
   endfunction
 
-  // Ready follows valid in the same cycle; a stray ready breaks the handshake on purpose
+  // Raise ready with valid, or alone when a test breaks the handshake
   function logic ready(mau_out_t out);
     if (stray_ready && out.mem_valid !== 1'b1) return 1'b1;
     return willing && out.mem_valid === 1'b1;

@@ -214,7 +214,8 @@ class mau_op;
     return abandoned || (killed && c >= kill_cycle);
   endfunction
 
-  // Accesses still owed in cycle c; a load that retires owes none when its data is not modelled
+  // Accesses still owed in cycle c. A bench that does not model load data requires none of a
+  // load after it retires.
   static bit load_ends_at_retire;
 
   function int accesses_left(int c);

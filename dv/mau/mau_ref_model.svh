@@ -71,7 +71,7 @@ class mau_ref_model;
       end
   endfunction
 
-  // One piece: the bytes of [start, stop) in the block; element is -1 for contiguous walks
+  // Add the piece of [start, stop) in one block
   function void add_piece(mau_op op, logic [VA_W-1:0] block, logic [VA_W-1:0] start,
                           logic [VA_W-1:0] stop, bit misaligned, bit contiguous, int element);
     mau_piece_t p;

@@ -166,7 +166,7 @@ class mau_scoreboard;
       older.access_closed = 1'b1;
     end
 
-    // Next piece that still issues; trimmed ones at or above a stop are dropped
+    // Skip pieces that a stop drops
     k = op.next_piece;
     while (k < op.first_fault_piece && op.issue_bytes(k, cycle) == '0) k++;
     p = op.pieces[k];

@@ -9,7 +9,7 @@ class mau_test;
   virtual function void configure(mau_env env);
   endfunction
 
-  // Stimulus thread; the default sends the random stream
+  // Stimulus thread
   virtual task run(mau_env env);
     env.wait_idle();
   endtask

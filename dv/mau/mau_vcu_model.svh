@@ -112,7 +112,7 @@ class mau_vcu_model;
     flush_from = null;
   endfunction
 
-  // Live memory instruction that owns a tag in cycle c; window is set for a killed one in its drain window
+  // Find the instruction that owns a tag in cycle c, or a killed one in its drain window
   function mau_op owner(vcu_tag_t tag, int c, output bit window);
     window = 1'b0;
     foreach (live[i]) begin
@@ -283,7 +283,7 @@ class mau_vcu_model;
     end
   endfunction
 
-  // Answer in program order; a settled fault is decided
+  // Answer in program order
   function void answer();
     foreach (entries[i]) begin
       mau_op op = entries[i];
@@ -369,7 +369,7 @@ class mau_vcu_model;
     return 1'b1;
   endfunction
 
-  // Flush from a random unresolved entry; resolved entries are never flushed
+  // Flush from a random unresolved entry
   function bit random_flush(int next);
     int first = -1;
     foreach (entries[i])
@@ -383,7 +383,7 @@ class mau_vcu_model;
   endfunction
 
   // Interrupt point: the youngest entry that has written, which no released store follows.
-  // A load has written once it has a granted group, and it stops after its highest one; a store
+  // A load has written once it has a granted group and stops after its highest one. A store
   // stops at its release limit. When nothing has written the head stops at its vstart and is
   // killed with the rest.
   function void random_interrupt(int next);

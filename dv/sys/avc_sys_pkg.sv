@@ -28,7 +28,7 @@ package avc_sys_pkg;
   import avc_mau_tb_pkg::mau_op;
   import avc_mau_tb_pkg::mau_test;
 
-  // Memory-heavy random mix; translations come from the memory address unit
+  // Memory-heavy random mix
   class avc_sys_test extends avc_test;
     int memory_weight = 10;
     int fault_pct = 3;
