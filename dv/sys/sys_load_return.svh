@@ -27,7 +27,7 @@ class sys_load_return;
     hold_start.delete();
   endfunction
 
-  // Note a load access on its transfer and retire the returns that are due
+  // Note each load access on its transfer
   function void observe(mau_env menv, mau_in_t in, mau_out_t out, int cycle);
     if (in.rst_n !== 1'b1) begin
       flight.delete();
