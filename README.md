@@ -239,3 +239,17 @@ minutes.
 - The top-level testbench reads `total_flops` and `enabled_flops` of the design
   in its power tests. A netlist lacks them, so the gate-level copies declare
   both as zero, and a power test run on a netlist fails.
+- The memory address unit's walk sends the first TLB request of an indexed
+  access 3 cycles after its walk starts, one more than for the other modes,
+  because the index read and the 64-bit address add do not fit one cycle. With
+  the cycle that the record takes after the intake, an indexed access misses
+  the 3-cycle first-request figure by one cycle
+  (`tb_mau_walk first_request_indexed`).
+- Memory address unit: back-to-back `vlm.v` loads run at 8 accesses in 9
+  cycles with TLB hits and a ready port, against one a cycle. With all 8
+  records in use, the intake takes no instruction in one cycle of every nine
+  (`mau_fig_streaming`).
+- Memory address unit: a masked or indexed instruction sends its first TLB
+  request 4 to 6 cycles after its transfer when its beats come in the next
+  cycle, against 3. The specification now bounds the figure to instructions
+  without operand beats (`mau_fig_first_request_operands`).
