@@ -392,8 +392,6 @@ module avc_mau
   assign o_err_status = err_status_r;
 
   // Count the flops clocked in this cycle
-  // The report unit has no clock gate and keeps no count, so its flops are missing from both
-  // sums.
 `ifndef SYNTHESIS
   localparam int UNGATED_FLOPS = MAU_ERR_W;
 
@@ -403,10 +401,11 @@ module avc_mau
   // verilator lint_on UNUSEDSIGNAL
 
   assign total_flops = UNGATED_FLOPS + u_intake.total_flops + u_records.total_flops
-      + u_operand.total_flops + u_walk.total_flops + u_xlate.total_flops + u_access.total_flops;
+      + u_operand.total_flops + u_walk.total_flops + u_xlate.total_flops + u_report.total_flops
+      + u_access.total_flops;
   assign enabled_flops = UNGATED_FLOPS + u_intake.enabled_flops + u_records.enabled_flops
       + u_operand.enabled_flops + u_walk.enabled_flops + u_xlate.enabled_flops
-      + u_access.enabled_flops;
+      + u_report.enabled_flops + u_access.enabled_flops;
 `endif
 
   // Assertions

@@ -98,13 +98,17 @@ module avc_mau_access
   piece_t piece_r[PIECE_DEPTH];
   lookup_id_t slot_r[PIECE_DEPTH];
 
+  // Keep the fault address below the block only
+  // Its upper bits always equal the block address, so they are rebuilt from it.
+  localparam int ENTRY_FLOPS = $bits(piece_t) - (VA_W - BLOCK_W) + LOOKUP_W;
+
   for (genvar entry = 0; entry < PIECE_DEPTH; entry++) begin : g_entry
     logic entry_clk;
     piece_t stored_piece_r;
     lookup_id_t stored_slot_r;
 
     avc_clock_gate #(
-        .FLOPS($bits(piece_t) + LOOKUP_W)
+        .FLOPS(ENTRY_FLOPS)
     ) u_gate (
         .i_clk    (i_clk),
         .i_enable (push && (tail_r == piece_idx_t'(entry))),
@@ -117,7 +121,11 @@ module avc_mau_access
       stored_slot_r  <= i_queue_slot;
     end
 
-    assign piece_r[entry] = stored_piece_r;
+    always_comb begin
+      piece_r[entry] = stored_piece_r;
+      piece_r[entry].fault_vaddr[VA_W-1:BLOCK_W] = stored_piece_r.block;
+    end
+
     assign slot_r[entry]  = stored_slot_r;
   end
 
@@ -146,8 +154,9 @@ module avc_mau_access
     end
   end
 
+  // The two offsets stay below 2^15 (256 segments of 64 bytes), so their top bits hold no flop.
   avc_clock_gate #(
-      .FLOPS(NUM_RECORDS * 4 * OFFSET_W)
+      .FLOPS(NUM_RECORDS * (4 * OFFSET_W - 2))
   ) u_records_gate (
       .i_clk    (i_clk),
       .i_enable (|record_valid),
@@ -291,8 +300,9 @@ module avc_mau_access
 
   logic out_clk;
 
+  // The address bits below the block are zero and hold no flop.
   avc_clock_gate #(
-      .FLOPS($bits(mem_access_t) + PIECE_W)
+      .FLOPS($bits(mem_access_t) - BLOCK_W + PIECE_W)
   ) u_out_gate (
       .i_clk    (i_clk),
       .i_enable (issue),
@@ -391,10 +401,9 @@ module avc_mau_access
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  // Pointers, entry bits, access valid, per-record bits and the error pulse
-  localparam int UNGATED_FLOPS = 3 * PIECE_W + PIECE_W + 1 + 2 * PIECE_DEPTH + 1 + $bits(
-      mem_access_t
-  ) + PIECE_W + NUM_RECORDS + 1;
+  // Pointers, count, entry bits, access valid, limit pipeline bits, cut bits and the error pulse
+  localparam int UNGATED_FLOPS = 3 * PIECE_W + PIECE_W + 1 + 2 * PIECE_DEPTH + 1 + 4 * NUM_RECORDS
+      + NUM_RECORDS + 1;
 
   int unsigned total_flops;
   int unsigned enabled_flops;

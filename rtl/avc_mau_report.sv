@@ -280,8 +280,10 @@ module avc_mau_report
 
   logic report_clk;
 
+  // The two top cause bits are always zero and the third always equals the fault bit, so
+  // three bits a port hold no flop of their own.
   avc_clock_gate #(
-      .FLOPS(XLATE_PORTS * ($bits(xlate_t) + REC_W))
+      .FLOPS(XLATE_PORTS * ($bits(xlate_t) - 3 + REC_W))
   ) u_report_gate (
       .i_clk    (i_clk),
       .i_enable (|pick_valid),
