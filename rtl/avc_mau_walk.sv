@@ -172,10 +172,8 @@ module avc_mau_walk
   block_bits_t c_range;
   block_bits_t c_bytes;
   logic c_any;
-  block_edge_t c_cross;
   logic [SPAN_W-1:0] c_count;
   logic [BLOCK_W-1:0] c_first;
-  block_edge_t c_before;
   logic [ELEM_W-1:0] c_fault_elem;
   logic c_chain;
 
@@ -204,19 +202,47 @@ module avc_mau_walk
   assign c_last = rem_r <= OFFSET_W'(space);
   assign c_end  = c_last ? SPAN_W'(offset) + SPAN_W'(rem_r) : SPAN_W'(BLOCK_BYTES);
 
+  // Count segment starts up to each byte
+  // Element numbers come from these prefix counts, which depend only on the
+  // segment starts, so that neither the range end nor the first active byte
+  // feeds a counter in series. The first active byte is searched from the
+  // offset up, because it lies below the range end whenever any byte is active.
+  logic [SPAN_W-1:0] seg_prefix[BLOCK_BYTES+1];
+  block_bits_t from_offset;
+  block_bits_t first_onehot;
+  logic [SPAN_W-1:0] offset_prefix;
+  logic [SPAN_W-1:0] end_prefix;
+  logic [SPAN_W-1:0] first_prefix;
+  logic [ELEM_W-1:0] elem_base;
+
   always_comb begin
+    for (int k = 0; k <= BLOCK_BYTES; k++) begin
+      seg_prefix[k] = count_ones(seg_word & block_edge_t'((65'd2 << k) - 65'd1));
+    end
     for (int k = 0; k < BLOCK_BYTES; k++) begin
       c_range[k] = (k >= int'(offset)) && (k < int'(c_end));
+      from_offset[k] = act_word[k] && (k >= int'(offset));
+    end
+    first_onehot[0] = from_offset[0];
+    for (int k = 1; k < BLOCK_BYTES; k++) begin
+      first_onehot[k] = from_offset[k]
+          && !(|(from_offset & block_bits_t'((33'd1 << k) - 33'd1)));
     end
     c_bytes = act_word & c_range;
-    c_any   = |c_bytes;
-    c_first = lowest_set(c_bytes);
+    c_any = |c_bytes;
+    c_first = lowest_set(from_offset);
+    offset_prefix = seg_prefix[{1'b0, offset}];
+    end_prefix = '0;
+    first_prefix = '0;
     for (int k = 0; k <= BLOCK_BYTES; k++) begin
-      c_cross[k]  = seg_word[k] && (k > int'(offset)) && (k <= int'(c_end));
-      c_before[k] = seg_word[k] && (k > int'(offset)) && (k <= int'(c_first));
+      if (c_end == SPAN_W'(k)) end_prefix = seg_prefix[k];
     end
-    c_count = count_ones(c_cross);
-    c_fault_elem = cur_elem_r + ELEM_W'(count_ones(c_before));
+    for (int k = 0; k < BLOCK_BYTES; k++) begin
+      if (first_onehot[k]) first_prefix = first_prefix | seg_prefix[k];
+    end
+    elem_base = cur_elem_r - ELEM_W'(offset_prefix);
+    c_count = end_prefix - offset_prefix;
+    c_fault_elem = elem_base + ELEM_W'(first_prefix);
     c_chain = !seg_word[{1'b0, offset}];
   end
 
@@ -287,7 +313,7 @@ module avc_mau_walk
         piece.last = 1'b1;
       end else begin
         piece.completes = c_count != '0;
-        piece.elem_hi = cur_elem_r + ELEM_W'(c_count) - ELEM_W'(1);
+        piece.elem_hi = elem_base + ELEM_W'(end_prefix) - ELEM_W'(1);
         piece.last = c_last;
       end
     end else begin
@@ -385,11 +411,20 @@ module avc_mau_walk
   logic start_end;
   logic start_walk;
 
+  // Compare vstart with evl for every record ahead of the select
+  // The select of the next record already lies behind the end-of-walk compare.
   logic start_ok;
+  logic [NUM_RECORDS-1:0] has_elements;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      has_elements[r] = VL_W'(i_rec[r].vstart) < i_rec[r].evl;
+    end
+  end
 
   assign start = i_rst_n && fresh && cand_valid && !state.walk_done
       && !(ended_r && (ended_rec_r == rec_sel));
-  assign start_ok = !abort && (vstart_wide < record.evl);
+  assign start_ok = !abort && has_elements[rec_sel];
   assign start_end = start && !busy_r && !start_ok;
   assign start_walk = start && start_ok && (!busy_r || (accept && piece.last));
 
@@ -484,9 +519,8 @@ module avc_mau_walk
   // The walking record's last index can still wait in the register after its
   // operands are done, so its loads check the register's record, not the select.
   always_comb begin
-    walk_gen = same_walk && !gen_done && !walk_contiguous && !walk_indexed && need_new && gen_left
-        && mask_ok;
-    start_gen = start_walk && !contiguous && !indexed && gen_left && mask_ok;
+    walk_gen = same_walk && !gen_done && !walk_contiguous && !walk_indexed && need_new && mask_ok;
+    start_gen = start_walk && !contiguous && !indexed && mask_ok;
     consume = need_new && idx_valid_r && ((same_walk && walk_indexed && (idx_rec_r == rec_r))
         || (start_walk && indexed && idx_next));
     load_new = consume || walk_gen || start_gen;
