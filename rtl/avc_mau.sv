@@ -103,9 +103,6 @@ module avc_mau
   // No unit reads the same-cycle stop element or release update, because every unit uses the
   // registered values from the next cycle on.
   // verilator lint_off UNUSEDSIGNAL
-  logic [VL_W-1:0] rec_stop_value_now[NUM_RECORDS];
-  logic [NUM_RECORDS-1:0] rec_release_now;
-  logic [VL_W-1:0] rec_release_value_now[NUM_RECORDS];
   // verilator lint_on UNUSEDSIGNAL
 
   // Walk and operands
@@ -224,9 +221,6 @@ module avc_mau
       .o_rec_older            (rec_older),
       .o_rec_kill_now         (rec_kill_now),
       .o_rec_stop_now         (rec_stop_now),
-      .o_rec_stop_value_now   (rec_stop_value_now),
-      .o_rec_release_now      (rec_release_now),
-      .o_rec_release_value_now(rec_release_value_now),
       .o_drain_killed         (drain_killed),
       .o_walk_valid           (walk_valid),
       .o_walk_rec             (walk_rec),

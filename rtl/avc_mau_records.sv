@@ -47,9 +47,6 @@ module avc_mau_records
 
     output logic [NUM_RECORDS-1:0] o_rec_kill_now,
     output logic [NUM_RECORDS-1:0] o_rec_stop_now,
-    output logic [       VL_W-1:0] o_rec_stop_value_now   [NUM_RECORDS],
-    output logic [NUM_RECORDS-1:0] o_rec_release_now,
-    output logic [       VL_W-1:0] o_rec_release_value_now[NUM_RECORDS],
 
     output logic [NUM_ENTRIES-1:0] o_drain_killed,
 
@@ -223,6 +220,10 @@ module avc_mau_records
   assign irq_stop = i_irq_accept_valid && !i_irq_accept.after && !i_irq_accept.idle;
   assign irq_value = VL_W'(i_irq_accept.vstart);
 
+  logic [VL_W-1:0] stop_value_now[NUM_RECORDS];
+  logic [NUM_RECORDS-1:0] release_now;
+  logic [VL_W-1:0] release_value_now[NUM_RECORDS];
+
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
       live[r] = valid_r[r] && !dead_r[r] && !retired_r[r];
@@ -233,12 +234,12 @@ module avc_mau_records
       irq_hit[r] = irq_stop && live_after_ret[r] && (o_rec[r].tag == i_irq_accept.tag);
       o_rec_stop_now[r] = event_hit[r] || irq_hit[r];
       if (event_hit[r] && irq_hit[r]) begin
-        o_rec_stop_value_now[r] = (event_value < irq_value) ? event_value : irq_value;
+        stop_value_now[r] = (event_value < irq_value) ? event_value : irq_value;
       end else begin
-        o_rec_stop_value_now[r] = event_hit[r] ? event_value : irq_value;
+        stop_value_now[r] = event_hit[r] ? event_value : irq_value;
       end
-      o_rec_release_now[r] = i_rel_valid && live_after_ret[r] && (o_rec[r].tag == i_rel.tag);
-      o_rec_release_value_now[r] = i_rel.limit;
+      release_now[r] = i_rel_valid && live_after_ret[r] && (o_rec[r].tag == i_rel.tag);
+      release_value_now[r] = i_rel.limit;
     end
   end
 
@@ -307,12 +308,12 @@ module avc_mau_records
           if (start_onehot[r]) start_ready_r[r] <= 1'b1;
           if (o_rec_stop_now[r]) begin
             stop_valid_r[r] <= 1'b1;
-            if (!stop_valid_r[r] || o_rec_stop_value_now[r] < stop_r[r]) begin
-              stop_r[r] <= o_rec_stop_value_now[r];
+            if (!stop_valid_r[r] || stop_value_now[r] < stop_r[r]) begin
+              stop_r[r] <= stop_value_now[r];
             end
           end
           if (o_rec_stop_now[r] || o_rec_kill_now[r]) report_cut_r[r] <= 1'b1;
-          if (o_rec_release_now[r]) release_limit_r[r] <= o_rec_release_value_now[r];
+          if (release_now[r]) release_limit_r[r] <= release_value_now[r];
         end
       end
     end
@@ -425,7 +426,7 @@ module avc_mau_records
   ) && $onehot0(
       irq_hit
   ) && $onehot0(
-      o_rec_release_now
+      release_now
   ));
 
   a_freed_record_idle :
@@ -433,12 +434,12 @@ module avc_mau_records
       (free_now != '0) |-> ((free_now & ~walk_done_r) == '0));
 
   a_release_to_valid_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rec_release_now & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_now & ~valid_r) == '0);
 
   for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_record_checks
     a_release_grows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_rec_release_now[r] |-> o_rec_release_value_now[r] >= release_limit_r[r]);
+        release_now[r] |-> release_value_now[r] >= release_limit_r[r]);
   end
 
   a_new_record_tag_not_live :
