@@ -188,61 +188,52 @@ module avc_mau_walk
   assign act_view = {1'b0, act_r};
   assign seg_view = {1'b0, seg_r};
 
+  // The segment starts of the current word are held in their own register,
+  // because the word select ahead of the element counts missed the cycle.
+  block_edge_t seg_word_r;
+  block_edge_t seg_word_next;
+
   always_comb begin
     act_word = '1;
-    seg_word = '0;
+    seg_word_next = '0;
     for (int w = 0; w < WORDS; w++) begin
-      if (word_r == WORD_W'(w)) begin
-        if (walk_record.masked) act_word = act_view[w*BLOCK_BYTES+:BLOCK_BYTES];
-        seg_word = seg_view[w*BLOCK_BYTES+:BLOCK_BYTES+1];
+      if (word_r == WORD_W'(w) && walk_record.masked) begin
+        act_word = act_view[w*BLOCK_BYTES+:BLOCK_BYTES];
       end
+      if (word_r + WORD_W'(1) == WORD_W'(w)) seg_word_next = seg_view[w*BLOCK_BYTES+:BLOCK_BYTES+1];
     end
   end
+
+  assign seg_word = seg_word_r;
 
   assign c_last = rem_r <= OFFSET_W'(space);
   assign c_end  = c_last ? SPAN_W'(offset) + SPAN_W'(rem_r) : SPAN_W'(BLOCK_BYTES);
 
-  // Count segment starts up to each byte
-  // Element numbers come from these prefix counts, which depend only on the
-  // segment starts, so that neither the range end nor the first active byte
-  // feeds a counter in series. The first active byte is searched from the
-  // offset up, because it lies below the range end whenever any byte is active.
-  logic [SPAN_W-1:0] seg_prefix[BLOCK_BYTES+1];
+  // Count the segment starts inside the piece
+  // The first active byte is searched from the offset up, because it lies
+  // below the range end whenever any byte is active. Each count is one
+  // popcount of masks that are ready early, so that no encoder or select
+  // sits between the registers and the element adders.
   block_bits_t from_offset;
-  block_bits_t first_onehot;
-  logic [SPAN_W-1:0] offset_prefix;
-  logic [SPAN_W-1:0] end_prefix;
-  logic [SPAN_W-1:0] first_prefix;
-  logic [ELEM_W-1:0] elem_base;
+  block_edge_t after_offset;
+  block_edge_t up_to_end;
+  block_edge_t up_to_first;
 
   always_comb begin
-    for (int k = 0; k <= BLOCK_BYTES; k++) begin
-      seg_prefix[k] = count_ones(seg_word & block_edge_t'((65'd2 << k) - 65'd1));
-    end
     for (int k = 0; k < BLOCK_BYTES; k++) begin
       c_range[k] = (k >= int'(offset)) && (k < int'(c_end));
       from_offset[k] = act_word[k] && (k >= int'(offset));
     end
-    first_onehot[0] = from_offset[0];
-    for (int k = 1; k < BLOCK_BYTES; k++) begin
-      first_onehot[k] = from_offset[k]
-          && !(|(from_offset & block_bits_t'((33'd1 << k) - 33'd1)));
+    for (int k = 0; k <= BLOCK_BYTES; k++) begin
+      after_offset[k] = k > int'(offset);
+      up_to_end[k] = k <= int'(c_end);
+      up_to_first[k] = !(|(from_offset & block_bits_t'((33'd1 << k) - 33'd1)));
     end
     c_bytes = act_word & c_range;
     c_any = |c_bytes;
     c_first = lowest_set(from_offset);
-    offset_prefix = seg_prefix[{1'b0, offset}];
-    end_prefix = '0;
-    first_prefix = '0;
-    for (int k = 0; k <= BLOCK_BYTES; k++) begin
-      if (c_end == SPAN_W'(k)) end_prefix = seg_prefix[k];
-    end
-    for (int k = 0; k < BLOCK_BYTES; k++) begin
-      if (first_onehot[k]) first_prefix = first_prefix | seg_prefix[k];
-    end
-    elem_base = cur_elem_r - ELEM_W'(offset_prefix);
-    c_count = end_prefix - offset_prefix;
-    c_fault_elem = elem_base + ELEM_W'(first_prefix);
+    c_count = count_ones(seg_word & after_offset & up_to_end);
+    c_fault_elem = cur_elem_r + ELEM_W'(count_ones(seg_word & after_offset & up_to_first));
     c_chain = !seg_word[{1'b0, offset}];
   end
 
@@ -313,7 +304,7 @@ module avc_mau_walk
         piece.last = 1'b1;
       end else begin
         piece.completes = c_count != '0;
-        piece.elem_hi = elem_base + ELEM_W'(end_prefix) - ELEM_W'(1);
+        piece.elem_hi = cur_elem_r + ELEM_W'(c_count) - ELEM_W'(1);
         piece.last = c_last;
       end
     end else begin
@@ -349,7 +340,12 @@ module avc_mau_walk
   rec_state_t state;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign gen_done = busy_r && (walk_contiguous ? !prep_r : (gen_elem_r >= walk_record.evl));
+  // Count the elements left to walk
+  // A zero test of this count replaces a compare with evl ahead of the
+  // record select.
+  logic [VL_W-1:0] gen_left_r;
+
+  assign gen_done = busy_r && (walk_contiguous ? !prep_r : (gen_left_r == '0));
   assign fresh = !busy_r || gen_done;
   assign cand_valid = busy_r ? i_walk_next_valid : i_walk_valid;
   assign rec_sel = !busy_r ? i_walk_rec : (gen_done ? i_walk_next_rec : rec_r);
@@ -455,9 +451,29 @@ module avc_mau_walk
   always_comb begin
     start_product = (PRODUCT_W'(vstart_wide) * PRODUCT_W'({1'b0, nf_m1} + 4'd1)) << eew;
     total_product = (PRODUCT_W'(record.evl) * PRODUCT_W'({1'b0, nf_m1} + 4'd1)) << eew;
-    total_bytes   = OFFSET_W'(total_product);
     first_offset  = fresh ? '0 : prep_offset_r;
   end
+
+  // Size every record ahead of the select
+  // The products are taken from the record registers, so that no multiply
+  // follows the select of the next record.
+  logic [OFFSET_W-1:0] record_total_bytes[NUM_RECORDS];
+  logic [OFFSET_W-1:0] record_start_bytes[NUM_RECORDS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      logic plain;
+      logic [FIELD_W:0] fields;
+      eew_e width;
+      plain = (i_rec[r].mem_mode == MEM_WHOLE) || (i_rec[r].mem_mode == MEM_MASK);
+      fields = plain ? (FIELD_W + 1)'(1) : (FIELD_W + 1)'(i_rec[r].nf_m1) + (FIELD_W + 1)'(1);
+      width = (i_rec[r].mem_mode == MEM_MASK) ? EEW_8 : i_rec[r].eew;
+      record_total_bytes[r] = OFFSET_W'((PRODUCT_W'(i_rec[r].evl) * PRODUCT_W'(fields)) << width);
+      record_start_bytes[r] = OFFSET_W'((PRODUCT_W'(i_rec[r].vstart) * PRODUCT_W'(fields)) << width);
+    end
+  end
+
+  assign total_bytes = record_total_bytes[rec_sel];
 
   // Load the first contiguous piece
   // A nonzero vstart spends one cycle on its byte offset first. A record in
@@ -477,6 +493,18 @@ module avc_mau_walk
         + WORD_W'(record.start[BLOCK_W-1:0] < first_offset[BLOCK_W-1:0]);
     act_aligned = ACT_W'(byte_mask(i_mask, nf_m1, eew)) << base_offset;
     seg_aligned = SEG_VEC_W'(segment_starts(nf_m1, eew)) << base_offset;
+  end
+
+  logic [ALIGNED_W:0] seg_aligned_view;
+  block_edge_t first_seg_word;
+
+  assign seg_aligned_view = {1'b0, seg_aligned};
+
+  always_comb begin
+    first_seg_word = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      if (first_word == WORD_W'(w)) first_seg_word = seg_aligned_view[w*BLOCK_BYTES+:BLOCK_BYTES+1];
+    end
   end
 
   // Walk strided and indexed elements
@@ -573,7 +601,7 @@ module avc_mau_walk
   logic cursor_gclk;
 
   avc_clock_gate #(
-      .FLOPS(VA_W + ELEM_W + FIELD_W + OFFSET_W + WORD_W + 2 + SEG_W)
+      .FLOPS(VA_W + ELEM_W + FIELD_W + OFFSET_W + WORD_W + BLOCK_BYTES + 1 + 2 + SEG_W)
   ) u_cursor_gate (
       .i_clk    (i_clk),
       .i_enable (cursor_load),
@@ -604,6 +632,14 @@ module avc_mau_walk
       cur_addr_r <= next_block;
       seg_off_r  <= seg_off_r + SEG_W'(e_len);
     end
+  end
+
+  // Load the segment starts of the cursor's word
+  // A walk that holds a piece short of its last moves on in this word, and
+  // every other load of a contiguous cursor is its first. Selecting on that
+  // keeps the start decision off these 33 data selects.
+  always_ff @(posedge cursor_gclk) begin
+    seg_word_r <= (busy_r && cur_valid_r && !piece.last) ? seg_word_next : first_seg_word;
   end
 
   // Hold the byte vectors of a contiguous access
@@ -649,7 +685,7 @@ module avc_mau_walk
   );
 
   always_ff @(posedge prep_gclk) begin
-    prep_offset_r <= OFFSET_W'(start_product);
+    prep_offset_r <= record_start_bytes[rec_sel];
   end
 
   // Hold the strided element address
@@ -696,6 +732,7 @@ module avc_mau_walk
       prep_r <= 1'b0;
       cur_valid_r <= 1'b0;
       gen_elem_r <= '0;
+      gen_left_r <= '0;
       gen_first_r <= 1'b0;
       idx_valid_r <= 1'b0;
       ended_r <= 1'b0;
@@ -715,6 +752,11 @@ module avc_mau_walk
       if (start_walk || walk_gen || fetch_own) begin
         gen_elem_r <= gen_elem + VL_W'(walk_gen || start_gen || (fetch && (start_walk || fetch_own)));
       end
+      if (start_walk) begin
+        gen_left_r <= record.evl - gen_elem - VL_W'(start_gen || fetch);
+      end else if (walk_gen || fetch_own) begin
+        gen_left_r <= gen_left_r - VL_W'(walk_gen || fetch);
+      end
       idx_valid_r <= fetch || (idx_useful && !consume);
       gen_first_r <= (start_walk && !contiguous && !indexed && !start_gen)
           || (gen_first_r && same_walk && !walk_gen);
@@ -723,7 +765,7 @@ module avc_mau_walk
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  localparam int UNGATED_FLOPS = 1 + REC_W + 1 + 1 + VL_W + 1 + 1 + 1 + REC_W;
+  localparam int UNGATED_FLOPS = 1 + REC_W + 1 + 1 + 2 * VL_W + 1 + 1 + 1 + REC_W;
 
   int unsigned total_flops;
   int unsigned enabled_flops;
@@ -786,6 +828,10 @@ module avc_mau_walk
   a_index_behind_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       idx_valid_r && busy_r && (idx_rec_r == rec_r) |-> VL_W'(idx_elem_r) < gen_elem_r);
+
+  a_elements_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && !walk_contiguous |-> gen_left_r == walk_record.evl - gen_elem_r);
 
   a_one_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
