@@ -1483,7 +1483,8 @@ address, and it needs no lookup and makes no access. Every other active
 element needs the translation of each page that holds one of its bytes.
 
 Once the block knows a fault of an instruction, misaligned or from the TLB,
-it walks no further piece of it.
+it walks no further piece of it. The walk stops at the next element boundary,
+so every element that has a byte in a walked piece gets all its pieces.
 
 Operands
 ~~~~~~~~
@@ -1624,7 +1625,9 @@ too, with the segment's own address as tval.
 
 Known pieces that follow one another in one instruction may be merged into
 one cleared range, and a report never names two instructions. Up to two
-reports leave a cycle, on either port and in any mix of instructions. A burst
+reports leave a cycle, on either port and in any mix of instructions. When
+more pieces are ready than the ports take, the oldest pieces in program order
+report first. A burst
 that is larger waits in a short queue, which holds the walk when it fills.
 
 Let f be the lowest active element in ``[vstart, evl)`` that faults. Every
@@ -1684,6 +1687,13 @@ stops, faults or is killed before its final piece, sends no access with
   or above s is dropped, and a piece that straddles s issues with ``bytes``
   trimmed to the elements below s.
 - No piece of a killed record issues from its broadcast cycle on.
+
+The release limit and the stop reach the issue decision after a delay. With
+a release update in cycle t, a unit-stride, fault-only-first, whole-register
+or mask store piece can be decided from t + 3 and a strided or indexed store
+piece from t + 1. The access is presented in the cycle after the decision.
+With a stop notice in cycle t, the record's pieces are not decided in cycles
+t + 1 and t + 2, and a trimmed access is presented at t + 4 at the earliest.
 
 No access therefore holds a byte of an element above the lowest fault f. A
 load may still read the bytes of f that lie in a piece before its faulting
@@ -1752,6 +1762,12 @@ The cutoffs at the report port are:
 The access port issues nothing for a killed record from the broadcast cycle
 on, and nothing that a stop excludes from the cycle after the stop notice.
 
+The block meets a stricter kill cutoff than the rule above. The report unit
+gates its outputs with the kill and stop notices of the same cycle, so no
+report of a killed record leaves in or after the broadcast cycle. The rule of
+2 cycles stays the contract of the port, and a design that uses the slack
+still meets it.
+
 Errors
 ~~~~~~
 
@@ -1810,9 +1826,9 @@ Timing
      - One 32-byte access a cycle
    * - Strided or indexed, TLB hits, memory ready
      - One element, or one segment piece, a cycle
-   * - Instruction transfer in cycle t with vstart = 0 and no operand beat
-       (TLB ready, a slot free) to its first TLB request
-     - ``o_tlb_req_valid`` by t + 3
+   * - Instruction transfer with vstart = 0 (TLB ready, a slot free) to its
+       first TLB request
+     - ``o_tlb_req_valid`` at most 3 cycles later
    * - Piece on a page already answered, walked in cycle t, to its report
      - By t + 2
    * - TLB answer in cycle t to its reports
@@ -1820,9 +1836,11 @@ Timing
    * - Kill broadcast in cycle t to the last report of a killed record
      - By t + 2
 
-An instruction that needs a mask or index beat is walked once the beat it
-needs is in, so its first request also waits for the operand source. An
-instruction with vstart > 0 that needs the multiply adds 2 cycles.
+The first-request figure counts from the transfer of the instruction, or
+from the transfer of the beat that the first element needs (the mask beat,
+then the first index beat) when that beat comes later. For an instruction
+that needs both, the later of the two counts. An instruction with vstart > 0
+that needs the multiply adds 2 cycles.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1980,13 +1998,6 @@ state.
      - every unit
      - Comb: this cycle's trap or trim event or interrupt accept stops the
        record
-   * - ``rec_stop_value_now``, ``rec_release_now``,
-       ``rec_release_value_now``
-     - records
-     - none
-     - Comb: the stop element and this cycle's release update. No unit
-       reads them, because every unit uses the registered values from the
-       next cycle on.
    * - ``drain_killed[NUM_ENTRIES]``
      - records
      - intake, operand
