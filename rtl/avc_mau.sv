@@ -347,6 +347,8 @@ module avc_mau
       .i_rec_state      (rec_state),
       .i_rec_kill_now   (rec_kill_now),
       .i_rec_stop_now   (rec_stop_now),
+      .i_alloc          (alloc),
+      .i_alloc_rec      (alloc_rec),
       .i_xlate_rec_busy (xlate_rec_busy),
       .i_report_owed    (report_owed),
       .o_entry_valid    (entry_valid),

@@ -21,6 +21,8 @@ module avc_mau_access
     input logic        [NUM_RECORDS-1:0] i_rec_kill_now,
     input logic        [NUM_RECORDS-1:0] i_rec_stop_now,
     input logic        [NUM_RECORDS-1:0] i_xlate_rec_busy,
+    input logic                          i_alloc = 1'b0,
+    input rec_idx_t                      i_alloc_rec = '0,
 
     // Queue view for the report unit
     input  logic       [PIECE_DEPTH-1:0] i_report_owed,
@@ -181,6 +183,17 @@ module avc_mau_access
     end
   end
 
+  // Restart both lags when a record takes a new instruction
+  // A record can be freed and taken again in one cycle, so its valid bit need not fall between
+  // two instructions.
+  logic [NUM_RECORDS-1:0] alloc_onehot;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      alloc_onehot[r] = i_alloc && (i_alloc_rec == rec_idx_t'(r));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_seen_r <= '0;
@@ -188,9 +201,9 @@ module avc_mau_access
       release_seen_r <= '0;
       release_known_r <= '0;
     end else begin
-      stop_seen_r <= stop_steady;
+      stop_seen_r <= stop_steady & ~alloc_onehot;
       stop_known_r <= stop_seen_r & stop_steady;
-      release_seen_r <= record_valid;
+      release_seen_r <= record_valid & ~alloc_onehot;
       release_known_r <= release_seen_r & record_valid;
     end
   end

@@ -149,11 +149,18 @@ module avc_mau_records
   assign o_rec_older = older_r;
 
   // Pick a free record
+  // A record freed in this cycle takes a new instruction in the same cycle, so
+  // that a record's last cycle and its next first cycle can meet.
+  logic [NUM_RECORDS-1:0] free_now;
+  logic [NUM_RECORDS-1:0] open_rec;
+
+  assign open_rec = ~valid_r | free_now;
+
   always_comb begin
-    o_free_valid = !(&valid_r);
+    o_free_valid = open_rec != '0;
     o_free_rec   = '0;
     for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
-      if (!valid_r[r]) o_free_rec = rec_idx_t'(r);
+      if (open_rec[r]) o_free_rec = rec_idx_t'(r);
     end
   end
 
@@ -264,8 +271,6 @@ module avc_mau_records
   end
 
   // Free the records that are done
-  logic [NUM_RECORDS-1:0] free_now;
-
   assign free_now = valid_r & walk_done_r & ~i_xlate_rec_busy & ~i_access_rec_busy
       & ~i_opnd_rec_busy;
 
@@ -400,7 +405,7 @@ module avc_mau_records
   end
 
   a_alloc_to_free_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_rec]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_rec] || free_now[i_alloc_rec]);
 
   a_start_to_waiting_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
