@@ -1354,7 +1354,7 @@ until the transfer, with one exception: from the cycle after a kill broadcast
 the source presents no instruction whose tag the broadcast named, so such an
 instruction is withdrawn. ``o_instr_ready`` depends on neither
 ``i_instr_valid`` nor ``i_instr``. It is high when the block is not in reset
-and a record was free at the start of the cycle.
+and a record is free or is freed at the end of the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1957,7 +1957,7 @@ state.
      - Meaning
    * - ``alloc``, ``alloc_rec``, ``alloc_record``
      - intake
-     - records, operand
+     - records, operand, access
      - Comb: the instruction becomes record ``alloc_rec`` with the
        ``mau_record_t`` given, whose start is ``base`` for now
    * - ``alloc_start_wait``
@@ -1971,7 +1971,8 @@ state.
    * - ``free_valid``, ``free_rec``
      - records
      - intake
-     - A record is free, and the lowest free record
+     - Comb: a record is free or is freed in this cycle, and the lowest such
+       record
    * - ``rec[NUM_RECORDS]``
      - records
      - every unit
@@ -2099,7 +2100,10 @@ or stop.
 A record is freed at the end of a cycle in which it is valid, its walk has
 ended (registered), and ``xlate_rec_busy``, ``access_rec_busy`` and
 ``opnd_rec_busy`` are all low. Whether it is live, retired or dead does not
-matter. The busy bits must cover, from the cycle after it is handed over,
+matter. A record freed in a cycle can take the instruction transferred in that
+cycle, so its valid bit need not fall between two instructions. The access
+unit therefore restarts its release and stop lags on ``alloc`` rather than on
+a falling valid bit. The busy bits must cover, from the cycle after it is handed over,
 every piece that the walk handed to translation up to and including the
 cycle of ``walk_end``.
 
