@@ -411,10 +411,12 @@ module avc_mau_walk
   // The select of the next record already lies behind the end-of-walk compare.
   logic start_ok;
   logic [NUM_RECORDS-1:0] has_elements;
+  logic [VL_W-1:0] record_span[NUM_RECORDS];
 
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
       has_elements[r] = VL_W'(i_rec[r].vstart) < i_rec[r].evl;
+      record_span[r]  = i_rec[r].evl - VL_W'(i_rec[r].vstart);
     end
   end
 
@@ -724,6 +726,12 @@ module avc_mau_walk
     idx_active_r <= gen_active;
   end
 
+  // Count the elements left at a start
+  // Both counts are formed ahead of the late step decision, which only picks one.
+  logic [VL_W-1:0] start_left;
+
+  assign start_left = record_span[rec_sel] - VL_W'(idx_next);
+
   // Update control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -753,9 +761,9 @@ module avc_mau_walk
         gen_elem_r <= gen_elem + VL_W'(walk_gen || start_gen || (fetch && (start_walk || fetch_own)));
       end
       if (start_walk) begin
-        gen_left_r <= record.evl - gen_elem - VL_W'(start_gen || fetch);
+        gen_left_r <= (start_gen || fetch) ? start_left - VL_W'(1) : start_left;
       end else if (walk_gen || fetch_own) begin
-        gen_left_r <= gen_left_r - VL_W'(walk_gen || fetch);
+        gen_left_r <= (walk_gen || fetch) ? gen_left_r - VL_W'(1) : gen_left_r;
       end
       idx_valid_r <= fetch || (idx_useful && !consume);
       gen_first_r <= (start_walk && !contiguous && !indexed && !start_gen)
