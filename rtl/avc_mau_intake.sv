@@ -138,23 +138,49 @@ module avc_mau_intake
   end
 
   // Multiply by each half of vstart
-  // A 64 by 4 bit product fits one cycle, and the sum of both halves and the base fits the
-  // next, which writes the record.
+  // Each 64 by 4 bit product is kept as a sum and a carry vector, because a
+  // carry-propagate add after the partial products missed the cycle. The next
+  // stage adds both pairs and the base, and writes the record. The three low
+  // carry bits are always zero and are not stored.
+  localparam int HIGH_W = VA_W - HALF_W;
+  localparam int CARRY_LOW = 3;
+
   logic product_valid_r;
   logic product_gclk;
   rec_idx_t product_rec_r;
   vaddr_t product_base_r;
-  vaddr_t product_low_r;
-  logic [VA_W-HALF_W-1:0] product_high_r;
+  vaddr_t low_sum_r;
+  logic [VA_W-1:CARRY_LOW] low_carry_r;
+  logic [HIGH_W-1:0] high_sum_r;
+  logic [HIGH_W-1:CARRY_LOW] high_carry_r;
+
+  vaddr_t low_sum;
   // verilator lint_off UNUSEDSIGNAL
-  // The top bits of the upper product shift out of the address.
-  vaddr_t high_product;
+  // The top bits of the upper product shift out of the address, and the low carry bits are zero.
+  vaddr_t low_carry;
+  vaddr_t high_sum;
+  vaddr_t high_carry;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign high_product = capture_step_r * VA_W'(capture_vstart_r[VSTART_W-1:HALF_W]);
+  // Compress four partial products into a sum and a carry
+  function automatic vaddr_t [1:0] compress(vaddr_t multiplicand, logic [HALF_W-1:0] multiplier);
+    vaddr_t part[HALF_W];
+    vaddr_t sum_first;
+    vaddr_t carry_first;
+    for (int k = 0; k < HALF_W; k++) part[k] = multiplier[k] ? multiplicand << k : '0;
+    sum_first = part[0] ^ part[1] ^ part[2];
+    carry_first = ((part[0] & part[1]) | (part[0] & part[2]) | (part[1] & part[2])) << 1;
+    compress[0] = sum_first ^ carry_first ^ part[3];
+    compress[1] = ((sum_first & carry_first) | (sum_first & part[3]) | (carry_first & part[3])) << 1;
+  endfunction
+
+  always_comb begin
+    {low_carry, low_sum} = compress(capture_step_r, capture_vstart_r[HALF_W-1:0]);
+    {high_carry, high_sum} = compress(capture_step_r, capture_vstart_r[VSTART_W-1:HALF_W]);
+  end
 
   avc_clock_gate #(
-      .FLOPS(REC_W + 3 * VA_W - HALF_W)
+      .FLOPS(REC_W + 3 * VA_W - CARRY_LOW + 2 * HIGH_W - CARRY_LOW)
   ) u_product_gate (
       .i_clk    (i_clk),
       .i_enable (capture_valid_r),
@@ -163,10 +189,12 @@ module avc_mau_intake
   );
 
   always_ff @(posedge product_gclk) begin
-    product_rec_r  <= capture_rec_r;
+    product_rec_r <= capture_rec_r;
     product_base_r <= capture_base_r;
-    product_low_r  <= capture_step_r * VA_W'(capture_vstart_r[HALF_W-1:0]);
-    product_high_r <= high_product[VA_W-HALF_W-1:0];
+    low_sum_r <= low_sum;
+    low_carry_r <= low_carry[VA_W-1:CARRY_LOW];
+    high_sum_r <= high_sum[HIGH_W-1:0];
+    high_carry_r <= high_carry[HIGH_W-1:CARRY_LOW];
   end
 
   always_ff @(posedge i_clk) begin
@@ -181,7 +209,8 @@ module avc_mau_intake
 
   assign o_start_valid = product_valid_r;
   assign o_start_rec   = product_rec_r;
-  assign o_start_addr  = product_base_r + product_low_r + {product_high_r, HALF_W'(0)};
+  assign o_start_addr  = product_base_r + low_sum_r + {low_carry_r, CARRY_LOW'(0)}
+      + {high_sum_r, HALF_W'(0)} + {high_carry_r, (HALF_W + CARRY_LOW)'(0)};
 
   // Flag inconsistent fields
   logic fields_error_r;

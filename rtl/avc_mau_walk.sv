@@ -581,13 +581,25 @@ module avc_mau_walk
   // Step to the next block with a prefix of carries
   // Each bit flips when every bit below it is set, computed in parallel,
   // because a rippled increment missed the cycle behind the cursor mux.
+  // The prefix is built level by level, because synthesis otherwise shares
+  // the terms as one serial chain.
+  localparam int PREFIX_LEVELS = $clog2(BLOCK_ADDR_W);
+
   logic [BLOCK_ADDR_W-1:0] carry_in;
+  logic [BLOCK_ADDR_W-1:0] ones_below[PREFIX_LEVELS+1];
 
   always_comb begin
-    carry_in[0] = 1'b1;
-    for (int k = 1; k < BLOCK_ADDR_W; k++) begin
-      carry_in[k] = &(cur_addr_r[VA_W-1:BLOCK_W] | ~((BLOCK_ADDR_W'(1) << k) - BLOCK_ADDR_W'(1)));
+    ones_below[0] = cur_addr_r[VA_W-1:BLOCK_W];
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int k = 0; k < BLOCK_ADDR_W; k++) begin
+        if (k >= (1 << level)) begin
+          ones_below[level+1][k] = ones_below[level][k] & ones_below[level][k-(1<<level)];
+        end else begin
+          ones_below[level+1][k] = ones_below[level][k];
+        end
+      end
     end
+    carry_in = {ones_below[PREFIX_LEVELS][BLOCK_ADDR_W-2:0], 1'b1};
   end
 
   assign next_block = {cur_addr_r[VA_W-1:BLOCK_W] ^ carry_in, BLOCK_W'(0)};
