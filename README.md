@@ -216,14 +216,20 @@ the gate-level run of `random_mix`.
   the cycle that the record takes after the intake, an indexed access misses
   the 3-cycle first-request figure by one cycle
   (`tb_mau_walk first_request_indexed`).
-- Memory address unit: back-to-back `vlm.v` loads run at 8 accesses in 9
-  cycles with TLB hits and a ready port, against one a cycle. With all 8
-  records in use, the intake takes no instruction in one cycle of every nine
-  (`mau_fig_streaming`).
-- Memory address unit: a masked or indexed instruction sends its first TLB
-  request 4 to 6 cycles after its transfer when its beats come in the next
-  cycle, against 3. The specification now bounds the figure to instructions
-  without operand beats (`mau_fig_first_request_operands`).
+- Memory address unit: a masked or indexed instruction whose beats come from
+  the cycle after its transfer sends its first TLB request later than the
+  3-cycle figure. `mau_fig_first_request_operands` measures 4 cycles after
+  the transfer for masked unit-stride, strided and fault-only-first accesses,
+  5 for unmasked indexed and 6 for masked indexed accesses. The indexed walk
+  spends one cycle more than the other modes on the index read and the
+  address add (`tb_mau_walk first_request_indexed`).
+- Memory address unit: `make synth TOP=avc_mau RTL_LIST=rtl/avc_mau.f` with
+  the block's own SDC, `syn/avc_mau.sdc` (the VCU's clock, uncertainty and
+  port budgets, plus the notice and memory-acknowledge budgets), closes before placement with +16.7 ps
+  of setup slack, on the intake's start address sum. The margin is thin. While
+  the walk was restructured, one change that did not touch the block increment
+  moved that path from at least +18 ps to -129 ps, until the increment was written as a
+  prefix tree.
 - The system bench (`tb_sys`) does not make loads wait for their data, so a
   load can retire in the VCU before the MAU has issued all its accesses. The
   MAU scoreboard then checks the accesses that still come but does not
