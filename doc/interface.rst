@@ -1692,8 +1692,9 @@ The release limit and the stop reach the issue decision after a delay. With
 a release update in cycle t, a unit-stride, fault-only-first, whole-register
 or mask store piece can be decided from t + 3 and a strided or indexed store
 piece from t + 1. The access is presented in the cycle after the decision.
-With a stop notice in cycle t, the record's pieces are not decided in cycles
-t + 1 and t + 2, and a trimmed access is presented at t + 4 at the earliest.
+With a stop notice in cycle t, the record's pieces are not decided in cycle t
+or in the two cycles after it, so a trimmed access is presented at t + 4 at the
+earliest.
 
 No access therefore holds a byte of an element above the lowest fault f. A
 load may still read the bytes of f that lie in a piece before its faulting
