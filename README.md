@@ -222,7 +222,12 @@ the gate-level run of `random_mix`.
   the transfer for masked unit-stride, strided and fault-only-first accesses,
   5 for unmasked indexed and 6 for masked indexed accesses. The indexed walk
   spends one cycle more than the other modes on the index read and the
-  address add (`tb_mau_walk first_request_indexed`).
+  address add (`tb_mau_walk first_request_indexed`). Adding the index to the
+  base in the cycle it is read, whenever the cursor needs it at once, brought
+  the indexed figures to 4 and 5 cycles, but left one idle cycle at the
+  boundary between back-to-back indexed instructions (`mau_fig_strided`),
+  because no index of the next instruction was then fetched ahead. That change
+  was not kept.
 - Memory address unit: `make synth TOP=avc_mau RTL_LIST=rtl/avc_mau.f` with
   the block's own SDC, `syn/avc_mau.sdc` (the VCU's clock, uncertainty and
   port budgets, plus the notice and memory-acknowledge budgets), closes before placement with +16.7 ps
