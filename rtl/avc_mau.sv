@@ -103,9 +103,6 @@ module avc_mau
   // No unit reads the same-cycle stop element or release update, because every unit uses the
   // registered values from the next cycle on.
   // verilator lint_off UNUSEDSIGNAL
-  logic [VL_W-1:0] rec_stop_value_now[NUM_RECORDS];
-  logic [NUM_RECORDS-1:0] rec_release_now;
-  logic [VL_W-1:0] rec_release_value_now[NUM_RECORDS];
   // verilator lint_on UNUSEDSIGNAL
 
   // Walk and operands
@@ -224,9 +221,6 @@ module avc_mau
       .o_rec_older            (rec_older),
       .o_rec_kill_now         (rec_kill_now),
       .o_rec_stop_now         (rec_stop_now),
-      .o_rec_stop_value_now   (rec_stop_value_now),
-      .o_rec_release_now      (rec_release_now),
-      .o_rec_release_value_now(rec_release_value_now),
       .o_drain_killed         (drain_killed),
       .o_walk_valid           (walk_valid),
       .o_walk_rec             (walk_rec),
@@ -353,6 +347,8 @@ module avc_mau
       .i_rec_state      (rec_state),
       .i_rec_kill_now   (rec_kill_now),
       .i_rec_stop_now   (rec_stop_now),
+      .i_alloc          (alloc),
+      .i_alloc_rec      (alloc_rec),
       .i_xlate_rec_busy (xlate_rec_busy),
       .i_report_owed    (report_owed),
       .o_entry_valid    (entry_valid),
@@ -392,8 +388,6 @@ module avc_mau
   assign o_err_status = err_status_r;
 
   // Count the flops clocked in this cycle
-  // The report unit has no clock gate and keeps no count, so its flops are missing from both
-  // sums.
 `ifndef SYNTHESIS
   localparam int UNGATED_FLOPS = MAU_ERR_W;
 
@@ -403,10 +397,11 @@ module avc_mau
   // verilator lint_on UNUSEDSIGNAL
 
   assign total_flops = UNGATED_FLOPS + u_intake.total_flops + u_records.total_flops
-      + u_operand.total_flops + u_walk.total_flops + u_xlate.total_flops + u_access.total_flops;
+      + u_operand.total_flops + u_walk.total_flops + u_xlate.total_flops + u_report.total_flops
+      + u_access.total_flops;
   assign enabled_flops = UNGATED_FLOPS + u_intake.enabled_flops + u_records.enabled_flops
       + u_operand.enabled_flops + u_walk.enabled_flops + u_xlate.enabled_flops
-      + u_access.enabled_flops;
+      + u_report.enabled_flops + u_access.enabled_flops;
 `endif
 
   // Assertions
