@@ -338,7 +338,7 @@ The plan of the memory address unit was read, with the requirements, the
 VCU's plan and its interface specification, by a reviewer who had no part in
 it. Each finding below was shown with a concrete case, and the plan was
 changed before the RTL was written. The tests are part of the unit's own
-testbench and are named here ahead of it. None of them has run yet.
+testbench (``tb_mau``) and run in ``make test``.
 
 .. list-table::
    :header-rows: 1
