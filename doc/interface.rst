@@ -83,7 +83,11 @@ Scalar tags
 A scalar tag ``a`` is older than ``b`` when ``a[5:0] < b[5:0]`` and the wrap
 bits are equal, or ``a[5:0] > b[5:0]`` and the wrap bits differ. The scalar
 core keeps every tag that it sends within 64 of every tag in flight, so the
-compare is always valid.
+compare is always valid. In every cycle, one span of 64 consecutive tags holds
+the tags of the instructions in flight, of a dispatch, flush or horizon
+presented in that cycle, and of the last horizon presented since reset. An
+instruction counts as in flight here from its dispatch up to and including the
+cycle of its retire record or of the kill broadcast that names it.
 
 Functional units and op classes
 -------------------------------
@@ -370,7 +374,10 @@ Dispatch
 --------
 
 The scalar core presents instructions in program order, one a cycle, with
-``i_disp_valid``. A transfer takes place in a cycle in which both
+``i_disp_valid``. A presented instruction's scalar tag is younger than the tag
+of every instruction in flight (see "Scalar tags") except those named by the
+kill broadcast of the same cycle, and its vl and evl are at most
+``MAX_ELEMS``. A transfer takes place in a cycle in which both
 ``i_disp_valid`` and ``o_disp_ready`` are high, and the instruction then owns
 the VCU tag ``o_disp_tag`` of that cycle. ``o_disp_ready`` never depends on
 ``i_disp_valid``. It is high when an entry is free, no drain window is open and

@@ -2,29 +2,26 @@
 order: chk_order cut_done cut_clocks kind
 drain: chk_drain cut_decide cut_retire cut_clocks pdr
 release: chk_release cut_done cut_clocks kind
-release_bmc: chk_release cut_done cut_clocks bmc
 grant: chk_grant cut_done cut_clocks kind
-grant_bmc: chk_grant cut_done cut_clocks bmc
 flags: chk_flags cut_release cut_clocks kind
-flags_bmc: chk_flags cut_release cut_clocks bmc
-idle: chk_idle cut_clocks pdr
-idle_bmc: chk_idle cut_clocks bmc
-cover: chk_cover cut_clocks cover
+idle: chk_idle cut_clocks kind_deep
+cover: chk_cover cut_clocks reach
 
 [options]
+vcd_sim on
 pdr: mode prove
 kind: mode prove
 kind: depth 4
-bmc: mode bmc
-bmc: depth 12
-cover: mode cover
-cover: depth 20
+kind_deep: mode prove
+kind_deep: depth 10
+reach: mode cover
+reach: depth 20
 
 [engines]
 pdr: abc pdr
 kind: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+kind_deep: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 chk_order: read_slang -D CHECK_ORDER -D LEMMA_ORDER -D LEMMA_IRQ --no-implicit-memories -F rtl/avc_vcu.f asap7_icg_model.sv avc_vcu_track.sv avc_vcu_formal.sv --top avc_vcu_formal

@@ -137,6 +137,13 @@ module avc_vcu_formal
   logic [NUM_FUS-1:0] req_fresh;
   logic [NUM_FUS-1:0] cpl_live;
   logic [NUM_FUS-1:0] cpl_fresh;
+  logic horizon_valid;
+  scalar_tag_t horizon;
+  logic disp_in_order;
+  logic disp_sized;
+  logic tags_in_table;
+  logic stags_in_span;
+  logic stags_in_window;
   logic retire_in_order;
   logic kill_in_order;
   logic room;
@@ -178,6 +185,11 @@ module avc_vcu_formal
       .o_rel                (o_rel),
       .o_irq_accept_valid   (o_irq_accept_valid),
       .o_irq_accept         (o_irq_accept),
+      .i_resolve_valid      (i_resolve_valid),
+      .i_resolve_stag       (i_resolve_stag),
+      .i_flush_valid        (i_flush_valid),
+      .i_flush_stag         (i_flush_stag),
+      .i_window             (i_window),
       .i_valid              (dut.valid),
       .i_resolved           (dut.resolved),
       .i_cleared            (dut.cleared),
@@ -193,6 +205,13 @@ module avc_vcu_formal
       .o_req_fresh          (req_fresh),
       .o_cpl_live           (cpl_live),
       .o_cpl_fresh          (cpl_fresh),
+      .o_horizon_valid      (horizon_valid),
+      .o_horizon            (horizon),
+      .o_disp_in_order      (disp_in_order),
+      .o_disp_sized         (disp_sized),
+      .o_tags_in_table      (tags_in_table),
+      .o_stags_in_span      (stags_in_span),
+      .o_stags_in_window    (stags_in_window),
       .o_retire_in_order    (retire_in_order),
       .o_kill_in_order      (kill_in_order),
       .o_room               (room),
@@ -216,62 +235,8 @@ module avc_vcu_formal
     return tag - base;
   endfunction
 
-  function automatic logic in_window(scalar_tag_t tag, scalar_tag_t base);
-    logic [SCALAR_TAG_W-1:0] distance;
-    distance = tag - base;
-    return !distance[SCALAR_TAG_W-1];
-  endfunction
-
-  logic stags_in_window;
-  logic [SCALAR_TAG_W-1:0] youngest;
-
-  always_comb begin
-    stags_in_window = 1'b1;
-    youngest = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (COUNT_W'(i) < count) begin
-        stags_in_window = stags_in_window && in_window(stag[i], i_window);
-        youngest = offset(stag[i], i_window);
-      end
-    end
-  end
-
-  // Keep the last horizon, which the block holds until a trap or trim
-  logic horizon_valid_r;
-  scalar_tag_t horizon_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      horizon_valid_r <= 1'b0;
-    end else if (i_resolve_valid) begin
-      horizon_valid_r <= 1'b1;
-      horizon_r <= i_resolve_stag;
-    end
-  end
-
-  // Keep the unused upper tag bits of the reduced build at zero
-  logic tags_in_table;
-
-  always_comb begin
-    tags_in_table = !(i_disp_valid && i_disp.chain_valid && 32'(i_disp.chain_tag) >= NUM_ENTRIES);
-    for (int f = 0; f < NUM_FUS; f++) begin
-      if (i_wr_req_valid[f] && 32'(i_wr_req[f].tag) >= NUM_ENTRIES) tags_in_table = 1'b0;
-      if (i_cpl_valid[f] && 32'(i_cpl[f].tag) >= NUM_ENTRIES) tags_in_table = 1'b0;
-    end
-    for (int p = 0; p < XLATE_PORTS; p++) begin
-      if (i_xlate_valid[p] && 32'(i_xlate[p].tag) >= NUM_ENTRIES) tags_in_table = 1'b0;
-    end
-  end
-
-  logic disp_in_order;
   logic xlate_legal;
   logic cpl_legal;
-
-  assign disp_in_order = in_window(
-      i_disp.stag, i_window
-  ) && (count == '0 || offset(
-      i_disp.stag, i_window
-  ) > youngest);
 
   always_comb begin
     xlate_legal = 1'b1;
@@ -293,18 +258,11 @@ module avc_vcu_formal
   a_tags_in_table :
   assume property (@(posedge i_clk) tags_in_table);
   a_disp_sizes :
-  assume property (@(posedge i_clk) !i_disp_valid
-      || (32'(i_disp.evl) <= MAX_ELEMS && 32'(i_disp.vl) <= MAX_ELEMS));
+  assume property (@(posedge i_clk) disp_sized);
   a_stags_in_window :
   assume property (@(posedge i_clk) stags_in_window);
   a_disp_in_order :
   assume property (@(posedge i_clk) !i_disp_valid || disp_in_order);
-  a_flush_in_window :
-  assume property (@(posedge i_clk) !i_flush_valid || in_window(i_flush_stag, i_window));
-  a_horizon_in_window :
-  assume property (@(posedge i_clk) !horizon_valid_r || in_window(horizon_r, i_window));
-  a_resolve_in_window :
-  assume property (@(posedge i_clk) !i_resolve_valid || in_window(i_resolve_stag, i_window));
 
   // Load-store unit
 `ifdef ASSUME_LSU
@@ -474,12 +432,19 @@ module avc_vcu_formal
         && (dut.u_irq_ctrl.phase_r != 2'd3 || (dut.u_irq_ctrl.point_mask_r == suffix
         && (!dut.u_irq_ctrl.found_r || dut.valid[point])
         && (!dut.u_irq_ctrl.stop_mark_r || (dut.u_irq_ctrl.found_r
-        && dut.u_irq_ctrl.stop_r < dut.entry[point].evl
+        && dut.u_irq_ctrl.stop_r < dut.stop[point]
         && (dut.entry[point].op_class != FU_STORE
         || dut.u_irq_ctrl.stop_r == dut.u_write_grant.release_limit_r[point])))
         && (o_irq_accept.idle || o_irq_accept.after || (o_irq_accept.tag == vcu_tag_t'(point)
-        && VL_W'(o_irq_accept.vstart) >= u_track.record_r[point].released
-        && (!dut.u_irq_ctrl.stop_mark_r || VL_W'(o_irq_accept.vstart) == dut.u_irq_ctrl.stop_r)))));
+        && (!dut.u_irq_ctrl.stop_mark_r
+        || o_irq_accept.vstart == dut.u_irq_ctrl.stop_r[VSTART_W-1:0])))));
+`ifdef LEMMA_XLATE
+    // The accept's vstart covers what the store has released
+    if (dut.u_irq_ctrl.phase_r == 2'd3 && !o_irq_accept.idle && !o_irq_accept.after
+        && VL_W'(o_irq_accept.vstart) < u_track.record_r[point].released) begin
+      irq_ok = 1'b0;
+    end
+`endif
   end
 
   if (ASSUME_LEMMAS) begin : g_irq_assumed
@@ -497,7 +462,7 @@ module avc_vcu_formal
   // fault. A bitmap is stale in the cycle after dispatch, until its start value is written.
 `ifdef LEMMA_XLATE
   logic xlate_ok;
-  logic [36:0] xlate_bad;
+  logic [37:0] xlate_bad;
 
   always_comb begin
     xlate_bad = '0;
@@ -602,6 +567,11 @@ module avc_vcu_formal
           xlate_bad[29] = 1'b1;
         end
         if (dut.decided[t] && !dut.u_fault_horizon.answered_r[t]) xlate_bad[31] = 1'b1;
+`ifdef LEMMA_FAULT
+        if (dut.u_fault_horizon.answered_r[t] && !dut.u_xlate_track.cleared_r[t] && !dut.decided[t]) begin
+          xlate_bad[37] = 1'b1;
+        end
+`endif
         if (dut.decided[t] && dut.decided_kind[t] == ANS_INTR && dut.entry[t].op_class == FU_STORE
             && dut.u_write_grant.release_limit_r[t] != dut.stop[t]) begin
           xlate_bad[36] = 1'b1;
@@ -790,7 +760,7 @@ module avc_vcu_formal
   always_comb begin
     logic seen_open;
     resolve_ok = !(dut.u_op_table.horizon_valid_r
-        && !(horizon_valid_r && dut.u_op_table.horizon_r == horizon_r));
+        && !(horizon_valid && dut.u_op_table.horizon_r == horizon));
     seen_open = 1'b0;
     for (int k = 0; k < NUM_ENTRIES; k++) begin
       logic [TAG_BITS-1:0] e;
@@ -799,7 +769,7 @@ module avc_vcu_formal
         if (dut.resolved[e] && seen_open) resolve_ok = 1'b0;
         if (!dut.resolved[e]) seen_open = 1'b1;
         if (dut.u_op_table.horizon_valid_r && !stag_older(
-                horizon_r, dut.entry[e].stag
+                horizon, dut.entry[e].stag
             ) && !dut.resolved[e]) begin
           resolve_ok = 1'b0;
         end
@@ -818,6 +788,9 @@ module avc_vcu_formal
 
   // Properties
 `ifdef CHECK_ORDER
+  // Check that the simulation's span rule admits every window of the proofs
+  l_span :
+  assert property (@(posedge i_clk) !i_rst_n || stags_in_span);
   p_retire_in_order :
   assert property (@(posedge i_clk) !i_rst_n || retire_in_order);
   p_kill_in_order :

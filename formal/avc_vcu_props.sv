@@ -19,6 +19,10 @@ module avc_vcu_props
     // Ports of the block
     input logic                                    i_disp_valid,
     input dispatch_t                               i_disp,
+    input logic                                    i_resolve_valid,
+    input scalar_tag_t                             i_resolve_stag,
+    input logic                                    i_flush_valid,
+    input scalar_tag_t                             i_flush_stag,
     input logic                                    o_disp_ready,
     input vcu_tag_t                                o_disp_tag,
     input logic        [    NUM_FUS-1:0]           i_wr_req_valid,
@@ -60,7 +64,14 @@ module avc_vcu_props
   logic [NUM_FUS-1:0] req_fresh;
   logic [NUM_FUS-1:0] cpl_live;
   logic [NUM_FUS-1:0] cpl_fresh;
+  logic horizon_valid;
+  scalar_tag_t horizon;
+  logic stags_in_window;
   // verilator lint_on UNUSEDSIGNAL
+  logic disp_in_order;
+  logic disp_sized;
+  logic tags_in_table;
+  logic stags_in_span;
   logic retire_in_order;
   logic kill_in_order;
   logic room;
@@ -102,6 +113,11 @@ module avc_vcu_props
       .o_rel                (o_rel),
       .o_irq_accept_valid   (o_irq_accept_valid),
       .o_irq_accept         (o_irq_accept),
+      .i_resolve_valid      (i_resolve_valid),
+      .i_resolve_stag       (i_resolve_stag),
+      .i_flush_valid        (i_flush_valid),
+      .i_flush_stag         (i_flush_stag),
+      .i_window             ('0),
       .i_valid              (i_valid),
       .i_resolved           (i_resolved),
       .i_cleared            (i_cleared),
@@ -117,6 +133,13 @@ module avc_vcu_props
       .o_req_fresh          (req_fresh),
       .o_cpl_live           (cpl_live),
       .o_cpl_fresh          (cpl_fresh),
+      .o_horizon_valid      (horizon_valid),
+      .o_horizon            (horizon),
+      .o_disp_in_order      (disp_in_order),
+      .o_disp_sized         (disp_sized),
+      .o_tags_in_table      (tags_in_table),
+      .o_stags_in_span      (stags_in_span),
+      .o_stags_in_window    (stags_in_window),
       .o_retire_in_order    (retire_in_order),
       .o_kill_in_order      (kill_in_order),
       .o_room               (room),
@@ -128,7 +151,21 @@ module avc_vcu_props
       .o_idle_drained       (idle_drained)
   );
 
-  // Assertions
+  // Rules of the scalar core that the proofs assume
+  // These fire on the testbench, not the design, and hold the proofs' environment to the ports.
+  p_disp_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid |-> disp_in_order);
+
+  p_disp_sized :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_sized);
+
+  p_tags_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tags_in_table);
+
+  p_stags_in_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stags_in_span);
+
+  // Properties of the block
   p_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |-> retire_in_order);
 

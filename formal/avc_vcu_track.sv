@@ -40,6 +40,13 @@ module avc_vcu_track
     input release_t                                o_rel,
     input logic                                    o_irq_accept_valid,
     input irq_accept_t                             o_irq_accept,
+    input logic                                    i_resolve_valid,
+    input scalar_tag_t                             i_resolve_stag,
+    input logic                                    i_flush_valid,
+    input scalar_tag_t                             i_flush_stag,
+
+    // Base of a 64-tag window, for the proofs
+    input scalar_tag_t i_window,
 
     // Table state
     input logic [NUM_ENTRIES-1:0] i_valid,
@@ -61,6 +68,15 @@ module avc_vcu_track
     output logic [    NUM_FUS-1:0] o_req_fresh,
     output logic [    NUM_FUS-1:0] o_cpl_live,
     output logic [    NUM_FUS-1:0] o_cpl_fresh,
+
+    // Rules of the scalar core
+    output logic        o_horizon_valid,
+    output scalar_tag_t o_horizon,
+    output logic        o_disp_in_order,
+    output logic        o_disp_sized,
+    output logic        o_tags_in_table,
+    output logic        o_stags_in_span,
+    output logic        o_stags_in_window,
 
     // Checks
     output logic o_retire_in_order,
@@ -190,6 +206,10 @@ module avc_vcu_track
   vcu_tag_t prev_tag_r;
   record_t prev_r;
 
+  count_t kill_count;
+  count_t count_retired;
+  count_t count_killed;
+
   assign alloc = i_disp_valid && o_disp_ready;
 
   // Find the youngest instance of every tag
@@ -222,6 +242,93 @@ module avc_vcu_track
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       o_stag[i] = stag_r[i];
+    end
+  end
+
+  // Keep the last horizon presented since reset
+  logic horizon_valid_r;
+  scalar_tag_t horizon_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      horizon_valid_r <= 1'b0;
+    end else if (i_resolve_valid) begin
+      horizon_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_resolve_valid) horizon_r <= i_resolve_stag;
+  end
+
+  assign o_horizon_valid = horizon_valid_r;
+  assign o_horizon = horizon_r;
+
+  // Collect every scalar tag that must share one span of 64
+  localparam int SPAN_TAGS = DEPTH + 4;
+  localparam logic [SCALAR_TAG_W-1:0] HALF = SCALAR_TAG_W'(1) << (SCALAR_TAG_W - 1);
+
+  scalar_tag_t span_tag[SPAN_TAGS];
+  logic [SPAN_TAGS-1:0] span_used;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      span_tag[i]  = stag_r[i];
+      span_used[i] = held[i];
+    end
+    span_tag[DEPTH]    = i_disp.stag;
+    span_used[DEPTH]   = i_disp_valid;
+    span_tag[DEPTH+1]  = i_flush_stag;
+    span_used[DEPTH+1] = i_flush_valid;
+    span_tag[DEPTH+2]  = i_resolve_stag;
+    span_used[DEPTH+2] = i_resolve_valid;
+    span_tag[DEPTH+3]  = horizon_r;
+    span_used[DEPTH+3] = horizon_valid_r;
+  end
+
+  // Find a tag of the set that starts a span holding all of them
+  always_comb begin
+    o_stags_in_span = span_used == '0;
+    for (int s = 0; s < SPAN_TAGS; s++) begin
+      logic fits;
+      fits = span_used[s];
+      for (int t = 0; t < SPAN_TAGS; t++) begin
+        if (span_used[t] && SCALAR_TAG_W'(span_tag[t] - span_tag[s]) >= HALF) fits = 1'b0;
+      end
+      if (fits) o_stags_in_span = 1'b1;
+    end
+  end
+
+  // Place the same set in the window that the proofs choose
+  always_comb begin
+    o_stags_in_window = 1'b1;
+    for (int t = 0; t < SPAN_TAGS; t++) begin
+      if (span_used[t] && SCALAR_TAG_W'(span_tag[t] - i_window) >= HALF) o_stags_in_window = 1'b0;
+    end
+  end
+
+  // Check a presented dispatch against every instruction that stays in flight
+  always_comb begin
+    o_disp_in_order = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((COUNT_W + 1)'(i) + {1'b0, kill_count} < {1'b0, count_r}
+          && !stag_older(stag_r[i], i_disp.stag)) begin
+        o_disp_in_order = 1'b0;
+      end
+    end
+  end
+
+  assign o_disp_sized = !i_disp_valid || (32'(i_disp.evl) <= MAX_ELEMS && 32'(i_disp.vl) <= MAX_ELEMS);
+
+  // Keep the unused upper tag bits of the reduced build at zero
+  always_comb begin
+    o_tags_in_table = !(i_disp_valid && i_disp.chain_valid && !in_table(i_disp.chain_tag));
+    for (int f = 0; f < NUM_FUS; f++) begin
+      if (i_wr_req_valid[f] && !in_table(i_wr_req[f].tag)) o_tags_in_table = 1'b0;
+      if (i_cpl_valid[f] && !in_table(i_cpl[f].tag)) o_tags_in_table = 1'b0;
+    end
+    for (int p = 0; p < XLATE_PORTS; p++) begin
+      if (i_xlate_valid[p] && !in_table(i_xlate[p].tag)) o_tags_in_table = 1'b0;
     end
   end
 
@@ -381,10 +488,6 @@ module avc_vcu_track
   end
 
   // Step the queue: retire at the front, kill at the back, then dispatch
-  count_t kill_count;
-  count_t count_retired;
-  count_t count_killed;
-
   always_comb begin
     kill_count = '0;
     if (o_kill_valid) begin

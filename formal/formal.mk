@@ -1,8 +1,8 @@
 # Formal proofs of the reduced build
 
 FORMAL_DIR := $(BUILD)/formal
-# order and idle are not decided and cover takes over ten minutes, so they run only when named
-FORMAL_TASKS ?= drain release grant flags
+# cover takes about nine minutes, so it runs only when named
+FORMAL_TASKS ?= order drain release grant flags idle
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 
@@ -18,7 +18,7 @@ formal:
 	  | grep --line-buffered -E 'summary: (Elapsed clock|engine_|successful|failed|counterexample|reached)|DONE|ERROR'
 	@for task in $(FORMAL_TASKS); do \
 	  config=$(FORMAL_DIR)/avc_vcu_$$task/config.sby; \
-	  echo "formal: $$task: $$(awk '/^\[/ { section = $$0 } section == "[options]" && NF { printf "%s ", $$0 } \
+	  echo "formal: $$task: $$(awk '/^\[/ { section = $$0 } section == "[options]" && NF && !/^\[/ { printf "%s ", $$0 } \
 	    section == "[engines]" && NF && !/^\[/ { printf "engine %s ", $$0 }' $$config)"; \
 	done
 	@echo "formal: every task passed"
