@@ -119,7 +119,9 @@ indexed by the same number.
      - ``FU_PERM``
      - Permute, gather, slide, compress and reductions
 
-Loads and stores are memory entries. Every other class is arithmetic.
+Loads and stores are memory entries. Every other class is arithmetic. The
+scalar core dispatches only these five classes, and each FU sends write
+requests only for entries of its own class.
 
 Groups and elements
 -------------------

@@ -1,10 +1,11 @@
 [tasks]
-order: chk_order cut_done cut_clocks kind
+order: chk_order cut_release cut_clocks kind
 drain: chk_drain cut_decide cut_retire cut_clocks pdr
-release: chk_release cut_done cut_clocks kind
-grant: chk_grant cut_done cut_clocks kind
+release: chk_release cut_release cut_clocks kind
+grant: chk_grant cut_release cut_clocks kind
 flags: chk_flags cut_release cut_clocks kind
 idle: chk_idle cut_clocks kind_deep
+idle_bmc: chk_idle cut_clocks bmc
 cover: chk_cover cut_clocks reach
 
 [options]
@@ -14,6 +15,8 @@ kind: mode prove
 kind: depth 4
 kind_deep: mode prove
 kind_deep: depth 10
+bmc: mode bmc
+bmc: depth 16
 reach: mode cover
 reach: depth 20
 
@@ -21,6 +24,7 @@ reach: depth 20
 pdr: abc pdr
 kind: smtbmc bitwuzla
 kind_deep: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
@@ -37,7 +41,6 @@ cut_clocks: cutpoint w:dut.fu_running w:dut.lane_running
 cut_decide: cutpoint w:dut.decided w:dut.decide_valid w:dut.decide_tag
 cut_retire: cutpoint w:dut.answered w:dut.finished w:dut.release_done
 cut_release: cutpoint w:dut.release_done
-cut_done: cutpoint w:dut.finished w:dut.release_done
 opt -full
 
 [files]

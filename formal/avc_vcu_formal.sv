@@ -140,7 +140,7 @@ module avc_vcu_formal
   logic horizon_valid;
   scalar_tag_t horizon;
   logic disp_in_order;
-  logic disp_sized;
+  logic disp_fields;
   logic tags_in_table;
   logic stags_in_span;
   logic stags_in_window;
@@ -208,7 +208,7 @@ module avc_vcu_formal
       .o_horizon_valid      (horizon_valid),
       .o_horizon            (horizon),
       .o_disp_in_order      (disp_in_order),
-      .o_disp_sized         (disp_sized),
+      .o_disp_fields        (disp_fields),
       .o_tags_in_table      (tags_in_table),
       .o_stags_in_span      (stags_in_span),
       .o_stags_in_window    (stags_in_window),
@@ -257,8 +257,8 @@ module avc_vcu_formal
   assume property (@(posedge i_clk) !i_test_en);
   a_tags_in_table :
   assume property (@(posedge i_clk) tags_in_table);
-  a_disp_sizes :
-  assume property (@(posedge i_clk) disp_sized);
+  a_disp_fields :
+  assume property (@(posedge i_clk) disp_fields);
   a_stags_in_window :
   assume property (@(posedge i_clk) stags_in_window);
   a_disp_in_order :
@@ -271,6 +271,22 @@ module avc_vcu_formal
 `endif
 
   // Functional units
+  // Each FU requests writes only for entries of its own op class.
+  logic requests_own_class;
+
+  always_comb begin
+    requests_own_class = 1'b1;
+    for (int f = 0; f < NUM_FUS; f++) begin
+      if (i_wr_req_valid[f] && req_live[f]
+          && dut.entry[i_wr_req[f].tag[TAG_BITS-1:0]].op_class != op_class_e'(f)) begin
+        requests_own_class = 1'b0;
+      end
+    end
+  end
+
+  a_fu_own_class :
+  assume property (@(posedge i_clk) requests_own_class);
+
 `ifdef ASSUME_FU
   a_cpl_once :
   assume property (@(posedge i_clk) cpl_legal);
@@ -412,8 +428,10 @@ module avc_vcu_formal
   // Lemmas of the interrupt request
   // No entry is decided or parked while a request is under way, and the accept's kill mask is
   // the suffix of the table after the chosen point, or the whole table when nothing has written.
+  // An entry that has written is resolved, so a flush in a hold cycle never removes the point.
 `ifdef LEMMA_IRQ
   logic irq_ok;
+  logic [6:0] irq_bad;
 
   always_comb begin
     logic [TAG_BITS-1:0] irq_head;
@@ -421,31 +439,45 @@ module avc_vcu_formal
     logic [NUM_ENTRIES-1:0] suffix;
     irq_head = dut.head[TAG_BITS-1:0];
     point = dut.u_irq_ctrl.point_index_r;
+    irq_bad = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       suffix[e] = dut.valid[e] && (!dut.u_irq_ctrl.found_r
           || TAG_BITS'(TAG_BITS'(e) - irq_head) > TAG_BITS'(point - irq_head));
+      if (dut.u_irq_ctrl.written[e] && !dut.resolved[e]) irq_bad[0] = 1'b1;
     end
-    irq_ok = dut.u_irq_ctrl.hold_r == (dut.u_irq_ctrl.phase_r != 2'd0)
-        && dut.u_irq_ctrl.accept_r == (dut.u_irq_ctrl.phase_r == 2'd3)
-        && (dut.u_irq_ctrl.phase_r == 2'd0
-        || ((dut.valid & dut.decided) == '0 && !dut.reserved_valid))
-        && (dut.u_irq_ctrl.phase_r != 2'd3 || (dut.u_irq_ctrl.point_mask_r == suffix
-        && (!dut.u_irq_ctrl.found_r || dut.valid[point])
+    if (dut.u_irq_ctrl.hold_r != (dut.u_irq_ctrl.phase_r != 2'd0)
+        || dut.u_irq_ctrl.accept_r != (dut.u_irq_ctrl.phase_r == 2'd3)) begin
+      irq_bad[1] = 1'b1;
+    end
+    if (dut.u_irq_ctrl.phase_r != 2'd0 && ((dut.valid & dut.decided) != '0 || dut.reserved_valid)) begin
+      irq_bad[2] = 1'b1;
+    end
+    if ((dut.u_irq_ctrl.phase_r == 2'd2 || dut.u_irq_ctrl.phase_r == 2'd3) && dut.u_irq_ctrl.found_r
+        && !(dut.valid[point] && dut.resolved[point])) begin
+      irq_bad[3] = 1'b1;
+    end
+    if (dut.u_irq_ctrl.phase_r == 2'd3 && !(dut.u_irq_ctrl.point_mask_r == suffix
         && (!dut.u_irq_ctrl.stop_mark_r || (dut.u_irq_ctrl.found_r
         && dut.u_irq_ctrl.stop_r < dut.stop[point]
         && (dut.entry[point].op_class != FU_STORE
-        || dut.u_irq_ctrl.stop_r == dut.u_write_grant.release_limit_r[point])))
-        && (o_irq_accept.idle || o_irq_accept.after || (o_irq_accept.tag == vcu_tag_t'(point)
-        && (!dut.u_irq_ctrl.stop_mark_r
-        || o_irq_accept.vstart == dut.u_irq_ctrl.stop_r[VSTART_W-1:0])))));
+        || dut.u_irq_ctrl.stop_r == dut.u_write_grant.release_limit_r[point]))))) begin
+      irq_bad[4] = 1'b1;
+    end
+    if (dut.u_irq_ctrl.phase_r == 2'd3 && !(o_irq_accept.idle || o_irq_accept.after
+        || (o_irq_accept.tag == vcu_tag_t'(point) && (!dut.u_irq_ctrl.stop_mark_r
+        || o_irq_accept.vstart == dut.u_irq_ctrl.stop_r[VSTART_W-1:0])))) begin
+      irq_bad[5] = 1'b1;
+    end
 `ifdef LEMMA_XLATE
     // The accept's vstart covers what the store has released
     if (dut.u_irq_ctrl.phase_r == 2'd3 && !o_irq_accept.idle && !o_irq_accept.after
         && VL_W'(o_irq_accept.vstart) < u_track.record_r[point].released) begin
-      irq_ok = 1'b0;
+      irq_bad[6] = 1'b1;
     end
 `endif
   end
+
+  assign irq_ok = irq_bad == '0;
 
   if (ASSUME_LEMMAS) begin : g_irq_assumed
     l_irq :

@@ -69,7 +69,7 @@ module avc_vcu_props
   logic stags_in_window;
   // verilator lint_on UNUSEDSIGNAL
   logic disp_in_order;
-  logic disp_sized;
+  logic disp_fields;
   logic tags_in_table;
   logic stags_in_span;
   logic retire_in_order;
@@ -136,7 +136,7 @@ module avc_vcu_props
       .o_horizon_valid      (horizon_valid),
       .o_horizon            (horizon),
       .o_disp_in_order      (disp_in_order),
-      .o_disp_sized         (disp_sized),
+      .o_disp_fields        (disp_fields),
       .o_tags_in_table      (tags_in_table),
       .o_stags_in_span      (stags_in_span),
       .o_stags_in_window    (stags_in_window),
@@ -156,8 +156,8 @@ module avc_vcu_props
   p_disp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid |-> disp_in_order);
 
-  p_disp_sized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_sized);
+  p_disp_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_fields);
 
   p_tags_in_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tags_in_table);

@@ -73,7 +73,7 @@ module avc_vcu_track
     output logic        o_horizon_valid,
     output scalar_tag_t o_horizon,
     output logic        o_disp_in_order,
-    output logic        o_disp_sized,
+    output logic        o_disp_fields,
     output logic        o_tags_in_table,
     output logic        o_stags_in_span,
     output logic        o_stags_in_window,
@@ -318,7 +318,9 @@ module avc_vcu_track
     end
   end
 
-  assign o_disp_sized = !i_disp_valid || (32'(i_disp.evl) <= MAX_ELEMS && 32'(i_disp.vl) <= MAX_ELEMS);
+  // Check the presented sizes and op class
+  assign o_disp_fields = !i_disp_valid || (32'(i_disp.evl) <= MAX_ELEMS
+      && 32'(i_disp.vl) <= MAX_ELEMS && 32'(i_disp.op_class) < NUM_FUS);
 
   // Keep the unused upper tag bits of the reduced build at zero
   always_comb begin
