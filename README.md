@@ -147,7 +147,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 171 of 8,738 (1.96%), counts that match the netlist | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
-| Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
+| Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 5 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); idle progress fails, a known issue | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +18.8 ps | `make synth` |
 | Area and flops before placement | none | 7,774.5 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
@@ -192,10 +192,13 @@ the gate-level run of `random_mix`.
   core that raised a new request before the interrupted program retired an
   instruction could kill the head again and again. The scalar model of the
   testbench waits for one retirement after each accept.
-- Two of the six formal properties are not decided: the induction step of
-  the retire-order property fails at depth 4, and the idle-progress property
-  was not decided within 900 s. Both run in every simulation as bound
-  assertions, and neither runs in CI (`formal/README.rst`).
+- The idle-progress proof fails, so `make formal` reports it as a known
+  issue. After an accept, a new interrupt request may start in the next cycle
+  whenever any entry has written, and store releases are held in every cycle
+  of a request. A scalar core that drops the level in each accept cycle and
+  raises it in the next therefore keeps a store at the head from ever
+  releasing. `make formal FORMAL_TASKS=idle_bmc` shows the counterexample,
+  which `formal/README.rst` describes.
 - Timing margins are thin: +18.8 ps before placement, +43.8 ps at the slow
   corner after routing, and unrelated one-line changes have moved the
   pre-placement slack by up to 60 ps.
