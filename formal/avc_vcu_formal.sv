@@ -135,6 +135,7 @@ module avc_vcu_formal
   logic [XLATE_PORTS-1:0] xlate_fresh;
   logic [NUM_FUS-1:0] req_live;
   logic [NUM_FUS-1:0] req_fresh;
+  logic [NUM_FUS-1:0] req_own_class;
   logic [NUM_FUS-1:0] cpl_live;
   logic [NUM_FUS-1:0] cpl_fresh;
   logic horizon_valid;
@@ -203,6 +204,7 @@ module avc_vcu_formal
       .o_xlate_fresh        (xlate_fresh),
       .o_req_live           (req_live),
       .o_req_fresh          (req_fresh),
+      .o_req_own_class      (req_own_class),
       .o_cpl_live           (cpl_live),
       .o_cpl_fresh          (cpl_fresh),
       .o_horizon_valid      (horizon_valid),

@@ -62,6 +62,7 @@ module avc_vcu_props
   logic [XLATE_PORTS-1:0] xlate_fresh;
   logic [NUM_FUS-1:0] req_live;
   logic [NUM_FUS-1:0] req_fresh;
+  logic [NUM_FUS-1:0] req_own_class;
   logic [NUM_FUS-1:0] cpl_live;
   logic [NUM_FUS-1:0] cpl_fresh;
   logic horizon_valid;
@@ -131,6 +132,7 @@ module avc_vcu_props
       .o_xlate_fresh        (xlate_fresh),
       .o_req_live           (req_live),
       .o_req_fresh          (req_fresh),
+      .o_req_own_class      (req_own_class),
       .o_cpl_live           (cpl_live),
       .o_cpl_fresh          (cpl_fresh),
       .o_horizon_valid      (horizon_valid),
@@ -164,6 +166,10 @@ module avc_vcu_props
 
   p_stags_in_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stags_in_span);
+
+  // Rule of the FUs that the proofs assume
+  p_fu_own_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_req_valid & req_live & ~req_own_class) == '0);
 
   // Properties of the block
   p_retire_in_order :

@@ -66,6 +66,7 @@ module avc_vcu_track
     output logic [XLATE_PORTS-1:0] o_xlate_fresh,
     output logic [    NUM_FUS-1:0] o_req_live,
     output logic [    NUM_FUS-1:0] o_req_fresh,
+    output logic [    NUM_FUS-1:0] o_req_own_class,
     output logic [    NUM_FUS-1:0] o_cpl_live,
     output logic [    NUM_FUS-1:0] o_cpl_fresh,
 
@@ -111,6 +112,7 @@ module avc_vcu_track
 
   // Per-instruction record, indexed by VCU tag
   typedef struct packed {
+    op_class_e op_class;
     logic memory;
     logic load;
     logic [FIELD_W-1:0] nf_m1;
@@ -365,6 +367,7 @@ module avc_vcu_track
       record_t target;
       target = record_r[index_t'(i_wr_req[f].tag)];
       o_req_live[f] = in_table(i_wr_req[f].tag) && live[index_t'(i_wr_req[f].tag)];
+      o_req_own_class[f] = target.op_class == op_class_e'(f);
       o_req_fresh[f] = (flat_group(i_wr_req[f].group, i_wr_req[f].field, target.nf_m1) &
                         target.granted) == '0;
     end
@@ -453,6 +456,7 @@ module avc_vcu_track
       record_nxt[t] = update[t];
       if (alloc && o_disp_tag == vcu_tag_t'(t)) begin
         record_nxt[t] = '0;
+        record_nxt[t].op_class = i_disp.op_class;
         record_nxt[t].memory = (i_disp.op_class == FU_LOAD) || (i_disp.op_class == FU_STORE);
         record_nxt[t].load = i_disp.op_class == FU_LOAD;
         record_nxt[t].nf_m1 = record_nxt[t].memory ? i_disp.nf_m1 : '0;
