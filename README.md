@@ -209,8 +209,8 @@ the gate-level run of `random_mix`.
   issue. After an accept, a new interrupt request may start in the next cycle
   whenever any entry has written, and store releases are held in every cycle
   of a request. A scalar core that drops the level in each accept cycle and
-  raises it in the next therefore keeps a store at the head from ever
-  releasing. `make formal FORMAL_TASKS=idle_bmc` shows the counterexample,
+  raises it in the next can therefore keep a store at the head from
+  releasing for as long as it repeats the pattern. `make formal FORMAL_TASKS=idle_bmc` shows the counterexample,
   which `formal/README.rst` describes.
 - Timing margins are thin: +11.8 ps before placement, +43.8 ps at the slow
   corner after routing, and unrelated one-line changes have moved the
