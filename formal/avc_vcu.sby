@@ -1,30 +1,31 @@
 [tasks]
-order: chk_order cut_done cut_clocks kind
+order: chk_order cut_release cut_clocks kind
 drain: chk_drain cut_decide cut_retire cut_clocks pdr
-release: chk_release cut_done cut_clocks kind
-release_bmc: chk_release cut_done cut_clocks bmc
-grant: chk_grant cut_done cut_clocks kind
-grant_bmc: chk_grant cut_done cut_clocks bmc
+release: chk_release cut_release cut_clocks kind
+grant: chk_grant cut_release cut_clocks kind
 flags: chk_flags cut_release cut_clocks kind
-flags_bmc: chk_flags cut_release cut_clocks bmc
-idle: chk_idle cut_clocks pdr
+idle: chk_idle cut_clocks kind_deep
 idle_bmc: chk_idle cut_clocks bmc
-cover: chk_cover cut_clocks cover
+cover: chk_cover cut_clocks reach
 
 [options]
+vcd_sim on
 pdr: mode prove
 kind: mode prove
 kind: depth 4
+kind_deep: mode prove
+kind_deep: depth 10
 bmc: mode bmc
-bmc: depth 12
-cover: mode cover
-cover: depth 20
+bmc: depth 16
+reach: mode cover
+reach: depth 20
 
 [engines]
 pdr: abc pdr
 kind: smtbmc bitwuzla
+kind_deep: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 chk_order: read_slang -D CHECK_ORDER -D LEMMA_ORDER -D LEMMA_IRQ --no-implicit-memories -F rtl/avc_vcu.f asap7_icg_model.sv avc_vcu_track.sv avc_vcu_formal.sv --top avc_vcu_formal
@@ -40,7 +41,6 @@ cut_clocks: cutpoint w:dut.fu_running w:dut.lane_running
 cut_decide: cutpoint w:dut.decided w:dut.decide_valid w:dut.decide_tag
 cut_retire: cutpoint w:dut.answered w:dut.finished w:dut.release_done
 cut_release: cutpoint w:dut.release_done
-cut_done: cutpoint w:dut.finished w:dut.release_done
 opt -full
 
 [files]

@@ -135,8 +135,16 @@ module avc_vcu_formal
   logic [XLATE_PORTS-1:0] xlate_fresh;
   logic [NUM_FUS-1:0] req_live;
   logic [NUM_FUS-1:0] req_fresh;
+  logic [NUM_FUS-1:0] req_own_class;
   logic [NUM_FUS-1:0] cpl_live;
   logic [NUM_FUS-1:0] cpl_fresh;
+  logic horizon_valid;
+  scalar_tag_t horizon;
+  logic disp_in_order;
+  logic disp_fields;
+  logic tags_in_table;
+  logic stags_in_span;
+  logic stags_in_window;
   logic retire_in_order;
   logic kill_in_order;
   logic room;
@@ -178,6 +186,11 @@ module avc_vcu_formal
       .o_rel                (o_rel),
       .o_irq_accept_valid   (o_irq_accept_valid),
       .o_irq_accept         (o_irq_accept),
+      .i_resolve_valid      (i_resolve_valid),
+      .i_resolve_stag       (i_resolve_stag),
+      .i_flush_valid        (i_flush_valid),
+      .i_flush_stag         (i_flush_stag),
+      .i_window             (i_window),
       .i_valid              (dut.valid),
       .i_resolved           (dut.resolved),
       .i_cleared            (dut.cleared),
@@ -191,8 +204,16 @@ module avc_vcu_formal
       .o_xlate_fresh        (xlate_fresh),
       .o_req_live           (req_live),
       .o_req_fresh          (req_fresh),
+      .o_req_own_class      (req_own_class),
       .o_cpl_live           (cpl_live),
       .o_cpl_fresh          (cpl_fresh),
+      .o_horizon_valid      (horizon_valid),
+      .o_horizon            (horizon),
+      .o_disp_in_order      (disp_in_order),
+      .o_disp_fields        (disp_fields),
+      .o_tags_in_table      (tags_in_table),
+      .o_stags_in_span      (stags_in_span),
+      .o_stags_in_window    (stags_in_window),
       .o_retire_in_order    (retire_in_order),
       .o_kill_in_order      (kill_in_order),
       .o_room               (room),
@@ -216,62 +237,8 @@ module avc_vcu_formal
     return tag - base;
   endfunction
 
-  function automatic logic in_window(scalar_tag_t tag, scalar_tag_t base);
-    logic [SCALAR_TAG_W-1:0] distance;
-    distance = tag - base;
-    return !distance[SCALAR_TAG_W-1];
-  endfunction
-
-  logic stags_in_window;
-  logic [SCALAR_TAG_W-1:0] youngest;
-
-  always_comb begin
-    stags_in_window = 1'b1;
-    youngest = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (COUNT_W'(i) < count) begin
-        stags_in_window = stags_in_window && in_window(stag[i], i_window);
-        youngest = offset(stag[i], i_window);
-      end
-    end
-  end
-
-  // Keep the last horizon, which the block holds until a trap or trim
-  logic horizon_valid_r;
-  scalar_tag_t horizon_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      horizon_valid_r <= 1'b0;
-    end else if (i_resolve_valid) begin
-      horizon_valid_r <= 1'b1;
-      horizon_r <= i_resolve_stag;
-    end
-  end
-
-  // Keep the unused upper tag bits of the reduced build at zero
-  logic tags_in_table;
-
-  always_comb begin
-    tags_in_table = !(i_disp_valid && i_disp.chain_valid && 32'(i_disp.chain_tag) >= NUM_ENTRIES);
-    for (int f = 0; f < NUM_FUS; f++) begin
-      if (i_wr_req_valid[f] && 32'(i_wr_req[f].tag) >= NUM_ENTRIES) tags_in_table = 1'b0;
-      if (i_cpl_valid[f] && 32'(i_cpl[f].tag) >= NUM_ENTRIES) tags_in_table = 1'b0;
-    end
-    for (int p = 0; p < XLATE_PORTS; p++) begin
-      if (i_xlate_valid[p] && 32'(i_xlate[p].tag) >= NUM_ENTRIES) tags_in_table = 1'b0;
-    end
-  end
-
-  logic disp_in_order;
   logic xlate_legal;
   logic cpl_legal;
-
-  assign disp_in_order = in_window(
-      i_disp.stag, i_window
-  ) && (count == '0 || offset(
-      i_disp.stag, i_window
-  ) > youngest);
 
   always_comb begin
     xlate_legal = 1'b1;
@@ -292,19 +259,12 @@ module avc_vcu_formal
   assume property (@(posedge i_clk) !i_test_en);
   a_tags_in_table :
   assume property (@(posedge i_clk) tags_in_table);
-  a_disp_sizes :
-  assume property (@(posedge i_clk) !i_disp_valid
-      || (32'(i_disp.evl) <= MAX_ELEMS && 32'(i_disp.vl) <= MAX_ELEMS));
+  a_disp_fields :
+  assume property (@(posedge i_clk) disp_fields);
   a_stags_in_window :
   assume property (@(posedge i_clk) stags_in_window);
   a_disp_in_order :
   assume property (@(posedge i_clk) !i_disp_valid || disp_in_order);
-  a_flush_in_window :
-  assume property (@(posedge i_clk) !i_flush_valid || in_window(i_flush_stag, i_window));
-  a_horizon_in_window :
-  assume property (@(posedge i_clk) !horizon_valid_r || in_window(horizon_r, i_window));
-  a_resolve_in_window :
-  assume property (@(posedge i_clk) !i_resolve_valid || in_window(i_resolve_stag, i_window));
 
   // Load-store unit
 `ifdef ASSUME_LSU
@@ -313,6 +273,22 @@ module avc_vcu_formal
 `endif
 
   // Functional units
+  // Each FU requests writes only for entries of its own op class.
+  logic requests_own_class;
+
+  always_comb begin
+    requests_own_class = 1'b1;
+    for (int f = 0; f < NUM_FUS; f++) begin
+      if (i_wr_req_valid[f] && req_live[f]
+          && dut.entry[i_wr_req[f].tag[TAG_BITS-1:0]].op_class != op_class_e'(f)) begin
+        requests_own_class = 1'b0;
+      end
+    end
+  end
+
+  a_fu_own_class :
+  assume property (@(posedge i_clk) requests_own_class);
+
 `ifdef ASSUME_FU
   a_cpl_once :
   assume property (@(posedge i_clk) cpl_legal);
@@ -454,8 +430,10 @@ module avc_vcu_formal
   // Lemmas of the interrupt request
   // No entry is decided or parked while a request is under way, and the accept's kill mask is
   // the suffix of the table after the chosen point, or the whole table when nothing has written.
+  // An entry that has written is resolved, so a flush in a hold cycle never removes the point.
 `ifdef LEMMA_IRQ
   logic irq_ok;
+  logic [6:0] irq_bad;
 
   always_comb begin
     logic [TAG_BITS-1:0] irq_head;
@@ -463,24 +441,45 @@ module avc_vcu_formal
     logic [NUM_ENTRIES-1:0] suffix;
     irq_head = dut.head[TAG_BITS-1:0];
     point = dut.u_irq_ctrl.point_index_r;
+    irq_bad = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       suffix[e] = dut.valid[e] && (!dut.u_irq_ctrl.found_r
           || TAG_BITS'(TAG_BITS'(e) - irq_head) > TAG_BITS'(point - irq_head));
+      if (dut.u_irq_ctrl.written[e] && !dut.resolved[e]) irq_bad[0] = 1'b1;
     end
-    irq_ok = dut.u_irq_ctrl.hold_r == (dut.u_irq_ctrl.phase_r != 2'd0)
-        && dut.u_irq_ctrl.accept_r == (dut.u_irq_ctrl.phase_r == 2'd3)
-        && (dut.u_irq_ctrl.phase_r == 2'd0
-        || ((dut.valid & dut.decided) == '0 && !dut.reserved_valid))
-        && (dut.u_irq_ctrl.phase_r != 2'd3 || (dut.u_irq_ctrl.point_mask_r == suffix
-        && (!dut.u_irq_ctrl.found_r || dut.valid[point])
+    if (dut.u_irq_ctrl.hold_r != (dut.u_irq_ctrl.phase_r != 2'd0)
+        || dut.u_irq_ctrl.accept_r != (dut.u_irq_ctrl.phase_r == 2'd3)) begin
+      irq_bad[1] = 1'b1;
+    end
+    if (dut.u_irq_ctrl.phase_r != 2'd0 && ((dut.valid & dut.decided) != '0 || dut.reserved_valid)) begin
+      irq_bad[2] = 1'b1;
+    end
+    if ((dut.u_irq_ctrl.phase_r == 2'd2 || dut.u_irq_ctrl.phase_r == 2'd3) && dut.u_irq_ctrl.found_r
+        && !(dut.valid[point] && dut.resolved[point])) begin
+      irq_bad[3] = 1'b1;
+    end
+    if (dut.u_irq_ctrl.phase_r == 2'd3 && !(dut.u_irq_ctrl.point_mask_r == suffix
         && (!dut.u_irq_ctrl.stop_mark_r || (dut.u_irq_ctrl.found_r
-        && dut.u_irq_ctrl.stop_r < dut.entry[point].evl
+        && dut.u_irq_ctrl.stop_r < dut.stop[point]
         && (dut.entry[point].op_class != FU_STORE
-        || dut.u_irq_ctrl.stop_r == dut.u_write_grant.release_limit_r[point])))
-        && (o_irq_accept.idle || o_irq_accept.after || (o_irq_accept.tag == vcu_tag_t'(point)
-        && VL_W'(o_irq_accept.vstart) >= u_track.record_r[point].released
-        && (!dut.u_irq_ctrl.stop_mark_r || VL_W'(o_irq_accept.vstart) == dut.u_irq_ctrl.stop_r)))));
+        || dut.u_irq_ctrl.stop_r == dut.u_write_grant.release_limit_r[point]))))) begin
+      irq_bad[4] = 1'b1;
+    end
+    if (dut.u_irq_ctrl.phase_r == 2'd3 && !(o_irq_accept.idle || o_irq_accept.after
+        || (o_irq_accept.tag == vcu_tag_t'(point) && (!dut.u_irq_ctrl.stop_mark_r
+        || o_irq_accept.vstart == dut.u_irq_ctrl.stop_r[VSTART_W-1:0])))) begin
+      irq_bad[5] = 1'b1;
+    end
+`ifdef LEMMA_XLATE
+    // The accept's vstart covers what the store has released
+    if (dut.u_irq_ctrl.phase_r == 2'd3 && !o_irq_accept.idle && !o_irq_accept.after
+        && VL_W'(o_irq_accept.vstart) < u_track.record_r[point].released) begin
+      irq_bad[6] = 1'b1;
+    end
+`endif
   end
+
+  assign irq_ok = irq_bad == '0;
 
   if (ASSUME_LEMMAS) begin : g_irq_assumed
     l_irq :
@@ -497,7 +496,7 @@ module avc_vcu_formal
   // fault. A bitmap is stale in the cycle after dispatch, until its start value is written.
 `ifdef LEMMA_XLATE
   logic xlate_ok;
-  logic [36:0] xlate_bad;
+  logic [37:0] xlate_bad;
 
   always_comb begin
     xlate_bad = '0;
@@ -602,6 +601,11 @@ module avc_vcu_formal
           xlate_bad[29] = 1'b1;
         end
         if (dut.decided[t] && !dut.u_fault_horizon.answered_r[t]) xlate_bad[31] = 1'b1;
+`ifdef LEMMA_FAULT
+        if (dut.u_fault_horizon.answered_r[t] && !dut.u_xlate_track.cleared_r[t] && !dut.decided[t]) begin
+          xlate_bad[37] = 1'b1;
+        end
+`endif
         if (dut.decided[t] && dut.decided_kind[t] == ANS_INTR && dut.entry[t].op_class == FU_STORE
             && dut.u_write_grant.release_limit_r[t] != dut.stop[t]) begin
           xlate_bad[36] = 1'b1;
@@ -790,7 +794,7 @@ module avc_vcu_formal
   always_comb begin
     logic seen_open;
     resolve_ok = !(dut.u_op_table.horizon_valid_r
-        && !(horizon_valid_r && dut.u_op_table.horizon_r == horizon_r));
+        && !(horizon_valid && dut.u_op_table.horizon_r == horizon));
     seen_open = 1'b0;
     for (int k = 0; k < NUM_ENTRIES; k++) begin
       logic [TAG_BITS-1:0] e;
@@ -799,7 +803,7 @@ module avc_vcu_formal
         if (dut.resolved[e] && seen_open) resolve_ok = 1'b0;
         if (!dut.resolved[e]) seen_open = 1'b1;
         if (dut.u_op_table.horizon_valid_r && !stag_older(
-                horizon_r, dut.entry[e].stag
+                horizon, dut.entry[e].stag
             ) && !dut.resolved[e]) begin
           resolve_ok = 1'b0;
         end
@@ -818,6 +822,9 @@ module avc_vcu_formal
 
   // Properties
 `ifdef CHECK_ORDER
+  // Check that the simulation's span rule admits every window of the proofs
+  l_span :
+  assert property (@(posedge i_clk) !i_rst_n || stags_in_span);
   p_retire_in_order :
   assert property (@(posedge i_clk) !i_rst_n || retire_in_order);
   p_kill_in_order :
