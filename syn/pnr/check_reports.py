@@ -177,6 +177,7 @@ def check_flops(args):
 def check_layout(args):
     reports = Path(args.reports)
     figures = {}
+    paths = []
     for line in read_lines(reports / "6_signoff.rpt"):
         match = re.match(r"corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$", line)
         if match:
@@ -184,9 +185,9 @@ def check_layout(args):
             figures[f"setup {corner}"] = float(setup)
             figures[f"hold {corner}"] = float(hold)
             continue
-        match = re.match(r"path i_disp o_disp_ready arrival (-?[\d.]+) required (-?[\d.]+) slack (-?[\d.]+)$", line)
+        match = re.match(r"path (\w+) (\w+) arrival (-?[\d.]+) required (-?[\d.]+) slack (-?[\d.]+)$", line)
         if match:
-            figures["disp ready"] = float(match.group(3))
+            paths.append((match.group(1), match.group(2), float(match.group(5))))
             continue
         match = re.match(r"cells (\d+) area ([\d.]+)$", line)
         if match:
@@ -200,8 +201,10 @@ def check_layout(args):
             continue
         raise ReportError(f"6_signoff.rpt: cannot read line: {line}")
     needed = [f"{check} {corner}" for corner in args.corners for check in ("setup", "hold")]
-    needed += ["disp ready", "cells", "area", "nets", "unrouted"]
+    needed += ["cells", "area", "nets", "unrouted"]
     absent = [name for name in needed if name not in figures]
+    if not paths:
+        absent.append("combinational path")
     if absent:
         raise ReportError(f"6_signoff.rpt has no {', '.join(absent)}")
     figures["drc"] = route_violations(Path(args.logs) / "5_2_route.log", reports / "5_route_drc.rpt")
@@ -209,7 +212,8 @@ def check_layout(args):
     for corner in args.corners:
         print(f"layout: {corner} worst setup slack {figures['setup ' + corner]:.1f} ps, "
               f"worst hold slack {figures['hold ' + corner]:.1f} ps")
-    print(f"layout: i_disp to o_disp_ready slack {figures['disp ready']:.1f} ps at WC")
+    for start, end, slack in paths:
+        print(f"layout: {start} to {end} slack {slack:.1f} ps at WC")
     print(f"layout: {figures['drc']} router DRC violations, {figures['unrouted']} of {figures['nets']} nets unrouted")
     print(f"layout: {figures['cells']} cells, {figures['area']:.1f} um2")
 

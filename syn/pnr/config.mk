@@ -35,3 +35,4 @@ export HOLD_SLACK_MARGIN = 5
 
 # Sign-off figures for the report check
 export POST_FINAL_REPORT_TCL = $(AVC_CONFIG_DIR)signoff.tcl
+export AVC_SIGNOFF_PATHS = i_disp o_disp_ready

@@ -16,15 +16,18 @@ foreach corner $::env(CORNERS) {
   puts $signoff $line
 }
 
-# Dispatch payload to ready at the slow corner
-set ends [find_timing_paths -path_delay max -scenes WC -from [get_ports i_disp*] \
-  -to [get_ports o_disp_ready] -group_path_count 1]
-if {[llength $ends] == 0} {
-  puts $signoff "path i_disp o_disp_ready none"
-} else {
-  set end [lindex $ends 0]
-  puts $signoff "path i_disp o_disp_ready arrival [format %.1f [get_property $end arrival]]\
+# Combinational paths through the block at the slow corner
+# AVC_SIGNOFF_PATHS holds pairs of port names, each taken as a prefix.
+foreach {from to} $::env(AVC_SIGNOFF_PATHS) {
+  set ends [find_timing_paths -path_delay max -scenes WC -from [get_ports $from*] \
+    -to [get_ports $to*] -group_path_count 1]
+  if {[llength $ends] == 0} {
+    puts $signoff "path $from $to none"
+  } else {
+    set end [lindex $ends 0]
+    puts $signoff "path $from $to arrival [format %.1f [get_property $end arrival]]\
  required [format %.1f [get_property $end required]] slack [format %.1f [get_property $end slack]]"
+  }
 }
 
 # Count cells, area and unrouted nets
