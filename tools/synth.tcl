@@ -1,7 +1,8 @@
 # Slow-corner synthesis
 
-lassign $argv out_dir top reset_port clock_gate_cell sdc threads libraries dont_use
-set sources [lrange $argv 8 end]
+lassign $argv out_dir top reset_port clock_gate_cell sdc threads libraries dont_use \
+    through_name through_from through_to
+set sources [lrange $argv 11 end]
 
 proc progress {text} {
   puts "synth: $text"
@@ -56,8 +57,8 @@ foreach {group from to} $groups {
   close $file
   report_checks -from $from -to $to -path_count 5 -format end -as_given >> $out_dir/synth_groups.txt
 }
-report_checks -from [get_ports {i_wr_req_valid i_wr_req}] \
-    -to [get_ports {o_wr_grant o_wr_elem_limit}] -as_given > $out_dir/synth_grant.txt
+report_checks -from [get_ports $through_from] -to [get_ports $through_to] -as_given \
+    > $out_dir/synth_$through_name.txt
 report_estimate -path_count 4 > $out_dir/synth_estimate.txt
 report_check_types > $out_dir/synth_limits.txt
 
@@ -118,7 +119,7 @@ puts -nonewline [read $summary]
 close $summary
 
 # Check the reports
-foreach name {results area paths groups grant estimate limits flops summary} {
+foreach name [list results area paths groups $through_name estimate limits flops summary] {
   set file $out_dir/synth_$name.txt
   if {![file exists $file] || [file size $file] == 0} {
     fail "report $name is missing or empty"
