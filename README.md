@@ -63,10 +63,13 @@ It runs, in order:
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of `rtl/` under `build/` |
 
 Select tests with `make test TESTS=tb:random_mix`. Outside CI, `make synth`
-synthesizes the full design at the slow corner and fails on negative slack or
-on a flop count behind any clock gate that differs from the RTL's own count,
-`make pnr` takes the design through layout and sign-off (below), and `make
-model` checks the Murphi models. `tools/README.rst` lists the tool that runs
+synthesizes the VCU and the memory address unit at full size at the slow
+corner and fails on negative slack or on a flop count behind any clock gate
+that differs from the RTL's own count, `make pnr` takes both blocks through
+layout and sign-off (below), and `make model` checks the Murphi models. You
+can take one block alone with `make synth-avc_mau` or `make pnr-avc_mau`, and
+run one sign-off step of the MAU with `BLOCK=avc_mau`, for example `make
+pnr-check BLOCK=avc_mau`. `tools/README.rst` lists the tool that runs
 each step.
 
 ## Features
@@ -164,14 +167,50 @@ after synthesis, past the 40,000 above which the requirements allow a layout
 at reduced sizes, but the whole layout closed, so no reduced layout was made. `make pnr` took about 22 minutes on four cores, most of it
 the gate-level run of `random_mix`.
 
+### Memory address unit
+
+The memory address unit is synthesized and laid out whole at full size, with
+its own config, `syn/pnr/avc_mau.mk`, and SDC, `syn/avc_mau.sdc`. It has
+32,482 cells after synthesis, under the 40,000 above which a reduced layout
+is allowed. Because `make synth-avc_mau` fails (below), `make pnr-avc_mau`
+stops after it, so the layout figures come from the sign-off steps run one by
+one on that netlist with `BLOCK=avc_mau`.
+
+| Figure | Target | Value | Make target |
+| --- | --- | --- | --- |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | -186.5 ps, from `u_walk.cur_addr_r` to the piece store of `u_access` | `make synth-avc_mau` |
+| Area, cells and flops before placement | none | 5,078.1 um2, 32,482 cells, 7,935 flops, 7,402 behind clock gates | `make synth-avc_mau` |
+| Flops against the counts that the RTL declares | equal | 21 of 73 gates and units differ, 8,990 declared against 7,935 in the netlist | `make synth-avc_mau` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +78.7 ps and +32.8 ps | `make pnr-check BLOCK=avc_mau` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +282.5 ps and +4.8 ps | `make pnr-check BLOCK=avc_mau` |
+| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +117.7 ps at worst (`i_irq_accept` to `o_mem_valid`) | `make pnr-check BLOCK=avc_mau` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 42,230 nets | `make pnr-check BLOCK=avc_mau` |
+| Cells and area after routing, without fill and tap cells | none | 40,566 cells, 5,883.3 um2 | `make pnr-check BLOCK=avc_mau` |
+| Routed netlist against the RTL | equivalent | not decided yet | `make pnr-equiv BLOCK=avc_mau` |
+| Synthesized netlist in the simulator | passes | `mau_modes` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-gates BLOCK=avc_mau` |
+
+The layout took about 7 minutes on four cores and the gate-level runs about
+3 minutes.
+
+The MAU's notice inputs (`i_kill_*`, `i_ans_event_*`, `i_irq_accept_*`)
+withdraw a report or an access in the cycle in which they arrive, so they
+reach `o_xlate_valid` and `o_mem_valid` combinationally. `i_mem_ready` is the
+memory side's answer to `o_mem_valid` in the same cycle. `syn/avc_mau.sdc`
+budgets both paths with its port delays.
+
 ## What was not run
 
 - No DRC or LVS deck beyond the router's own checks was run, because the
   ASAP7 platform has no sign-off deck. The layout's GDS is merged by the flow
   but not checked by KLayout.
-- One extraction corner serves both the slow and the fast corner, and the SDC
-  sets no clock uncertainty or derating.
-- `random_mix` runs on the synthesized netlist only, not on the routed one.
+- One extraction corner serves both the slow and the fast corner. The VCU's
+  SDC sets no clock uncertainty or derating, and the MAU's sets the
+  uncertainty but no derating.
+- `random_mix` runs on the synthesized netlist only, not on the routed one,
+  and so does the MAU's `mau_modes`.
+- `make pnr` as a whole, for both blocks in one call, was not run. The VCU's
+  layout figures above come from the VCU-only flow, and the MAU's from its
+  steps run one by one.
 - The register header was compared with the package by reading both (error
   bits, retire outcomes, answer kinds and trap causes). No build step checks
   that they agree.
@@ -232,3 +271,14 @@ the gate-level run of `random_mix`.
   load can retire in the VCU before the MAU has issued all its accesses. The
   MAU scoreboard then checks the accesses that still come but does not
   require them.
+- Memory address unit: synthesis misses 400 MHz by 186.5 ps before
+  placement. The path runs from the walk's address register
+  (`u_walk.cur_addr_r`) through the contiguous piece's byte range, the
+  popcount of the segment ends in it and the add that forms `elem_hi`, and
+  then straight through the translation unit into the write of all 16 piece
+  entries of `u_access`. Layout repair closes it (+78.7 ps at WC), but `make
+  synth-avc_mau` fails, so `make pnr-avc_mau` stops there.
+- Memory address unit: the flop counts that the RTL declares differ from the
+  netlist in 21 gates and units. Synthesis removes what no logic reads, most
+  of it the 59-bit virtual block address that each of the 16 piece entries of
+  `u_access` stores (194 declared, 135 kept), so `make synth-avc_mau` fails.
