@@ -37,7 +37,9 @@ set_output_delay -clock i_clk -min $output_hold_delay [all_outputs]
 # at the VCU's kill and answer logic and ends at the VCU's translation
 # registers, so the cycle is split as at the VCU's write grant: 30% for the
 # VCU on each side and 40% for the decode here. These replace the values above
-# for the same ports.
+# for the same ports. A kill finds its record after this cycle's retire
+# record, so i_ret_valid and i_ret reach the same outputs. They keep the
+# registered-port budget, which leaves them the tighter 30% here.
 set notice_delay [expr {0.30 * $period}]
 set notice_inputs [get_ports {i_kill_valid i_kill_mask i_ans_event_valid i_ans_event
   i_irq_accept_valid i_irq_accept}]

@@ -186,11 +186,11 @@ one on that netlist with `BLOCK=avc_mau`.
 | VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +117.7 ps at worst (`i_irq_accept` to `o_mem_valid`) | `make pnr-check BLOCK=avc_mau` |
 | Router DRC violations and unrouted nets | none | 0 and 0 of 42,230 nets | `make pnr-check BLOCK=avc_mau` |
 | Cells and area after routing, without fill and tap cells | none | 40,566 cells, 5,883.3 um2 | `make pnr-check BLOCK=avc_mau` |
-| Routed netlist against the RTL | equivalent | not decided yet | `make pnr-equiv BLOCK=avc_mau` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr-equiv BLOCK=avc_mau` |
 | Synthesized netlist in the simulator | passes | `mau_modes` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-gates BLOCK=avc_mau` |
 
-The layout took about 7 minutes on four cores and the gate-level runs about
-3 minutes.
+The layout took about 7 minutes on four cores, the equivalence check about 4
+and the gate-level runs about 3.
 
 The MAU's notice inputs (`i_kill_*`, `i_ans_event_*`, `i_irq_accept_*`)
 withdraw a report or an access in the cycle in which they arrive, so they
