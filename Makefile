@@ -55,8 +55,9 @@ help:
 	@echo "make formal    SymbiYosys proofs on the reduced build"
 	@echo "make mutants   every row of dv/mutants/mutants.tsv"
 	@echo "make ci        lint, elab, replay, test, coverage, formal and every mutant"
-	@echo "make synth     synthesis of the full design at the slow corner, outside CI"
-	@echo "make pnr       synthesis, layout, report check, equivalence and gate-level runs, outside CI"
+	@echo "make synth     synthesis of both blocks at full size at the slow corner, outside CI"
+	@echo "make pnr       synthesis, layout, report check, equivalence and gate-level runs of both blocks, outside CI"
+	@echo "               (synth-avc_mau and pnr-avc_mau take one block, BLOCK=avc_mau one step)"
 	@echo "make model     the Murphi models of the commit protocol, outside CI"
 	@echo "make clean     remove $(BUILD)/"
 
