@@ -208,9 +208,10 @@ budgets both paths with its port delays.
   uncertainty but no derating.
 - `random_mix` runs on the synthesized netlist only, not on the routed one,
   and so does the MAU's `mau_modes`.
-- `make pnr` as a whole, for both blocks in one call, was not run. The VCU's
-  layout figures above come from the VCU-only flow, and the MAU's from its
-  steps run one by one.
+- `make pnr` as a whole, for both blocks in one call, was not run. `make
+  pnr-avc_vcu` gave the VCU figures above again after the flow took on the
+  second block, in about 19 minutes. The MAU's come from its steps run one
+  by one.
 - The register header was compared with the package by reading both (error
   bits, retire outcomes, answer kinds and trap causes). No build step checks
   that they agree.
