@@ -1,4 +1,4 @@
-// One memory instruction, its expected outcome and what was seen of it
+// Memory instruction
 
 class mau_op;
   static int next_seq;
@@ -82,6 +82,25 @@ class mau_op;
   function new();
     seq = next_seq++;
     foreach (index[i]) index[i] = '0;
+  endfunction
+
+  // Same instruction, fetched again after a kill
+  function mau_op copy();
+    mau_op again = new();
+    again.store = store;
+    again.mode = mode;
+    again.nf = nf;
+    again.eew = eew;
+    again.idx_eew = idx_eew;
+    again.evl = evl;
+    again.vstart = vstart;
+    again.masked = masked;
+    again.base = base;
+    again.stride = stride;
+    again.mask = mask;
+    again.index = index;
+    again.phantom = phantom;
+    return again;
   endfunction
 
   function int eb();
@@ -195,7 +214,8 @@ class mau_op;
     return abandoned || (killed && c >= kill_cycle);
   endfunction
 
-  // Accesses still owed in cycle c; a load that retires owes none when its data is not modelled
+  // Accesses still owed in cycle c. A bench that does not model load data requires none of a
+  // load after it retires.
   static bit load_ends_at_retire;
 
   function int accesses_left(int c);
