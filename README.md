@@ -171,26 +171,26 @@ the gate-level run of `random_mix`.
 
 The memory address unit is synthesized and laid out whole at full size, with
 its own config, `syn/pnr/avc_mau.mk`, and SDC, `syn/avc_mau.sdc`. It has
-32,482 cells after synthesis, under the 40,000 above which a reduced layout
+33,597 cells after synthesis, under the 40,000 above which a reduced layout
 is allowed. Because `make synth-avc_mau` fails (below), `make pnr-avc_mau`
 stops after it, so the layout figures come from the sign-off steps run one by
 one on that netlist with `BLOCK=avc_mau`.
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | -186.5 ps, from `u_walk.cur_addr_r` to the piece store of `u_access` | `make synth-avc_mau` |
-| Area, cells and flops before placement | none | 5,078.1 um2, 32,482 cells, 7,935 flops, 7,402 behind clock gates | `make synth-avc_mau` |
-| Flops against the counts that the RTL declares | equal | 21 of 73 gates and units differ, 8,990 declared against 7,935 in the netlist | `make synth-avc_mau` |
-| Worst setup and hold slack after routing, slow corner (WC) | not negative | +78.7 ps and +32.8 ps | `make pnr-check BLOCK=avc_mau` |
-| Worst setup and hold slack after routing, fast corner (BC) | not negative | +282.5 ps and +4.8 ps | `make pnr-check BLOCK=avc_mau` |
-| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +117.7 ps at worst (`i_irq_accept` to `o_mem_valid`) | `make pnr-check BLOCK=avc_mau` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 42,230 nets | `make pnr-check BLOCK=avc_mau` |
-| Cells and area after routing, without fill and tap cells | none | 40,566 cells, 5,883.3 um2 | `make pnr-check BLOCK=avc_mau` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | -58.0 ps, from `u_walk.word_r` to the piece store of `u_access` | `make synth-avc_mau` |
+| Area, cells and flops before placement | none | 5,182.1 um2, 33,597 cells, 7,935 flops, 7,402 behind clock gates | `make synth-avc_mau` |
+| Flops against the counts that the RTL declares | equal | equal in all 65 gates and 8 units, 7,935 | `make synth-avc_mau` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +66.2 ps and +39.8 ps | `make pnr-check BLOCK=avc_mau` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +290.9 ps and +12.0 ps | `make pnr-check BLOCK=avc_mau` |
+| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +102.2 ps at worst (`i_ans_event` to `o_mem_valid`) | `make pnr-check BLOCK=avc_mau` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 43,557 nets | `make pnr-check BLOCK=avc_mau` |
+| Cells and area after routing, without fill and tap cells | none | 42,000 cells, 6,004.5 um2 | `make pnr-check BLOCK=avc_mau` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-equiv BLOCK=avc_mau` |
 | Synthesized netlist in the simulator | passes | `mau_modes` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-gates BLOCK=avc_mau` |
 
-The layout took about 7 minutes on four cores, the equivalence check about 4
-and the gate-level runs about 3.
+The layout took about 6 minutes on four cores, the equivalence check about 1
+and the gate-level runs under 1.
 
 The MAU's notice inputs (`i_kill_*`, `i_ans_event_*`, `i_irq_accept_*`)
 withdraw a report or an access in the cycle in which they arrive, so they
@@ -268,14 +268,10 @@ budgets both paths with its port delays.
   load can retire in the VCU before the MAU has issued all its accesses. The
   MAU scoreboard then checks the accesses that still come but does not
   require them.
-- Memory address unit: synthesis misses 400 MHz by 186.5 ps before
-  placement. The path runs from the walk's address register
-  (`u_walk.cur_addr_r`) through the contiguous piece's byte range, the
-  popcount of the segment ends in it and the add that forms `elem_hi`, and
-  then straight through the translation unit into the write of all 16 piece
-  entries of `u_access`. Layout repair closes it (+78.7 ps at WC), but `make
-  synth-avc_mau` fails, so `make pnr-avc_mau` stops there.
-- Memory address unit: the flop counts that the RTL declares differ from the
-  netlist in 21 gates and units. Synthesis removes what no logic reads, most
-  of it the 59-bit virtual block address that each of the 16 piece entries of
-  `u_access` stores (194 declared, 135 kept), so `make synth-avc_mau` fails.
+- Memory address unit: synthesis misses 400 MHz by 58.0 ps before
+  placement. The path runs from the walk's word select (`u_walk.word_r`)
+  through the segment-start word, its prefix counts, the count selected at
+  the range end and the add that forms `elem_hi`, and then straight through
+  the translation unit into the write of all 16 piece entries of `u_access`.
+  Layout repair closes it (+66.2 ps at WC), but `make synth-avc_mau` fails,
+  so `make pnr-avc_mau` stops there.
