@@ -171,26 +171,23 @@ the gate-level run of `random_mix`.
 
 The memory address unit is synthesized and laid out whole at full size, with
 its own config, `syn/pnr/avc_mau.mk`, and SDC, `syn/avc_mau.sdc`. It has
-33,597 cells after synthesis, under the 40,000 above which a reduced layout
-is allowed. Because `make synth-avc_mau` fails (below), `make pnr-avc_mau`
-stops after it, so the layout figures come from the sign-off steps run one by
-one on that netlist with `BLOCK=avc_mau`.
+33,374 cells after synthesis, under the 40,000 above which a reduced layout
+is allowed.
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | -58.0 ps, from `u_walk.word_r` to the piece store of `u_access` | `make synth-avc_mau` |
-| Area, cells and flops before placement | none | 5,182.1 um2, 33,597 cells, 7,935 flops, 7,402 behind clock gates | `make synth-avc_mau` |
-| Flops against the counts that the RTL declares | equal | equal in all 65 gates and 8 units, 7,935 | `make synth-avc_mau` |
-| Worst setup and hold slack after routing, slow corner (WC) | not negative | +66.2 ps and +39.8 ps | `make pnr-check BLOCK=avc_mau` |
-| Worst setup and hold slack after routing, fast corner (BC) | not negative | +290.9 ps and +12.0 ps | `make pnr-check BLOCK=avc_mau` |
-| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +102.2 ps at worst (`i_ans_event` to `o_mem_valid`) | `make pnr-check BLOCK=avc_mau` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 43,557 nets | `make pnr-check BLOCK=avc_mau` |
-| Cells and area after routing, without fill and tap cells | none | 42,000 cells, 6,004.5 um2 | `make pnr-check BLOCK=avc_mau` |
-| Routed netlist against the RTL | equivalent | equivalent | `make pnr-equiv BLOCK=avc_mau` |
-| Synthesized netlist in the simulator | passes | `mau_modes` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-gates BLOCK=avc_mau` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +16.7 ps, from `u_intake.low_sum_r` to the start address of a record in `u_records` | `make synth-avc_mau` |
+| Area, cells and flops before placement | none | 5,202.5 um2, 33,374 cells, 8,095 flops, 7,553 behind clock gates | `make synth-avc_mau` |
+| Flops against the counts that the RTL declares | equal | equal in all 65 gates and 8 units, 8,095 | `make synth-avc_mau` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +65.5 ps and +34.4 ps | `make pnr-avc_mau` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +274.2 ps and +7.8 ps | `make pnr-avc_mau` |
+| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +90.5 ps at worst (`i_irq_accept` to `o_mem_valid`) | `make pnr-avc_mau` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 43,586 nets | `make pnr-avc_mau` |
+| Cells and area after routing, without fill and tap cells | none | 41,701 cells, 6,001.6 um2 | `make pnr-avc_mau` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr-avc_mau` |
+| Synthesized netlist in the simulator | passes | `mau_modes` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-avc_mau` |
 
-The layout took about 6 minutes on four cores, the equivalence check about 1
-and the gate-level runs under 1.
+`make pnr-avc_mau` took about 6 minutes, 4 of them in layout on four cores.
 
 The MAU's notice inputs (`i_kill_*`, `i_ans_event_*`, `i_irq_accept_*`)
 withdraw a report or an access in the cycle in which they arrive, so they
@@ -210,8 +207,7 @@ budgets both paths with its port delays.
   and so does the MAU's `mau_modes`.
 - `make pnr` as a whole, for both blocks in one call, was not run. `make
   pnr-avc_vcu` gave the VCU figures above again after the flow took on the
-  second block, in about 19 minutes. The MAU's come from its steps run one
-  by one.
+  second block, in about 19 minutes, and `make pnr-avc_mau` gave the MAU's.
 - The register header was compared with the package by reading both (error
   bits, retire outcomes, answer kinds and trap causes). No build step checks
   that they agree.
@@ -263,21 +259,12 @@ budgets both paths with its port delays.
   5 for unmasked indexed and 6 for masked indexed accesses. The indexed walk
   spends one cycle more than the other modes on the index read and the
   address add (`tb_mau_walk first_request_indexed`).
-- Memory address unit: `make synth TOP=avc_mau RTL_LIST=rtl/avc_mau.f` with
-  the block's own SDC, `syn/avc_mau.sdc` (the VCU's clock, uncertainty and
-  port budgets, plus the notice and memory-acknowledge budgets), closes before placement with +16.7 ps
-  of setup slack, on the intake's start address sum. The margin is thin. While
-  the walk was restructured, one change that did not touch the block increment
-  moved that path from at least +18 ps to -129 ps, until the increment was written as a
-  prefix tree.
+- Memory address unit: `make synth-avc_mau` closes with only +16.7 ps of
+  setup slack before placement, on the intake's start address sum. While the
+  walk was restructured, one change that did not touch the block increment
+  moved that path from at least +18 ps to -129 ps, until the increment was
+  written as a prefix tree.
 - The system bench (`tb_sys`) does not make loads wait for their data, so a
   load can retire in the VCU before the MAU has issued all its accesses. The
   MAU scoreboard then checks the accesses that still come but does not
   require them.
-- Memory address unit: synthesis misses 400 MHz by 58.0 ps before
-  placement. The path runs from the walk's word select (`u_walk.word_r`)
-  through the segment-start word, its prefix counts, the count selected at
-  the range end and the add that forms `elem_hi`, and then straight through
-  the translation unit into the write of all 16 piece entries of `u_access`.
-  Layout repair closes it (+66.2 ps at WC), but `make synth-avc_mau` fails,
-  so `make pnr-avc_mau` stops there.
