@@ -12,9 +12,22 @@ package avc_mau_pkg;
   localparam int PPN_W = PA_W - PAGE_W;
   localparam int BLOCK_BYTES = 32;
   localparam int BLOCK_W = $clog2(BLOCK_BYTES);
+  // The formal build reduces these three by define; every other build takes the defaults.
+`ifdef AVC_MAU_NUM_RECORDS
+  localparam int NUM_RECORDS = `AVC_MAU_NUM_RECORDS;
+`else
   localparam int NUM_RECORDS = 8;
+`endif
+`ifdef AVC_MAU_NUM_LOOKUPS
+  localparam int NUM_LOOKUPS = `AVC_MAU_NUM_LOOKUPS;
+`else
   localparam int NUM_LOOKUPS = 8;
+`endif
+`ifdef AVC_MAU_PIECE_DEPTH
+  localparam int PIECE_DEPTH = `AVC_MAU_PIECE_DEPTH;
+`else
   localparam int PIECE_DEPTH = 16;
+`endif
 
   // Derived widths
   localparam int REC_W = $clog2(NUM_RECORDS);
