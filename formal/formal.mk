@@ -22,3 +22,25 @@ formal:
 	    section == "[engines]" && NF && !/^\[/ { printf "engine %s ", $$0 }' $$config)"; \
 	done
 	@echo "formal: every task passed"
+
+# Memory address unit proofs on its reduced build
+MAU_FORMAL_TASKS ?= safety progress cover
+MAU_FORMAL_TIMEOUT ?= 420
+
+.PHONY: formal-mau
+
+formal: formal-mau
+
+# Run the memory address unit's tasks and print each task's result lines
+formal-mau:
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal: $(MAU_FORMAL_TASKS) on $(MAU_TOP) with NUM_RECORDS=2 NUM_LOOKUPS=2 PIECE_DEPTH=4 MAX_ELEMS=8"
+	cd formal && timeout $(MAU_FORMAL_TIMEOUT) sby -f -j $(FORMAL_JOBS) --prefix ../$(FORMAL_DIR)/avc_mau \
+	  avc_mau.sby $(MAU_FORMAL_TASKS) 2>&1 | tee ../$(FORMAL_DIR)/sby_mau.log \
+	  | grep --line-buffered -E 'summary: (Elapsed clock|engine_|successful|failed|counterexample|reached)|DONE|ERROR'
+	@for task in $(MAU_FORMAL_TASKS); do \
+	  config=$(FORMAL_DIR)/avc_mau_$$task/config.sby; \
+	  echo "formal: $$task: $$(awk '/^\[/ { section = $$0 } section == "[options]" && NF { printf "%s ", $$0 } \
+	    section == "[engines]" && NF && !/^\[/ { printf "engine %s ", $$0 }' $$config)"; \
+	done
+	@echo "formal: every memory address unit task passed"

@@ -1,0 +1,225 @@
+// Formal harness of the reduced memory address unit
+
+module avc_mau_formal
+  import avc_pkg::*;
+  import avc_mau_pkg::*;
+// The element count shadows the package size that gives its default.
+/* verilator lint_off VARHIDDEN */
+#(
+    parameter int MAX_ELEMS = 8,
+    parameter int PROGRESS_BOUND = 32
+)
+/* verilator lint_on VARHIDDEN */
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    input logic         i_instr_valid,
+    input mau_instr_t   i_instr,
+    input logic         i_opnd_valid,
+    input mau_operand_t i_opnd,
+    input logic         i_tlb_req_ready,
+    input logic         i_tlb_rsp_valid,
+    input tlb_rsp_t     i_tlb_rsp,
+
+    input logic                          i_kill_valid,
+    input logic        [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                          i_ans_event_valid,
+    input answer_t                       i_ans_event,
+    input logic                          i_irq_accept_valid,
+    input irq_accept_t                   i_irq_accept,
+    input logic                          i_rel_valid,
+    input release_t                      i_rel,
+    input logic                          i_ret_valid,
+    input retire_t                       i_ret,
+
+    input logic i_mem_ready
+);
+
+  // Block outputs
+  logic o_instr_ready;
+  logic o_opnd_ready;
+  logic o_tlb_req_valid;
+  tlb_req_t o_tlb_req;
+  logic [XLATE_PORTS-1:0] o_xlate_valid;
+  xlate_t [XLATE_PORTS-1:0] o_xlate;
+  logic o_mem_valid;
+  mem_access_t o_mem;
+  logic [MAU_ERR_W-1:0] o_err_status;
+
+  avc_mau dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_test_en         (i_test_en),
+      .i_instr_valid     (i_instr_valid),
+      .i_instr           (i_instr),
+      .o_instr_ready     (o_instr_ready),
+      .i_opnd_valid      (i_opnd_valid),
+      .i_opnd            (i_opnd),
+      .o_opnd_ready      (o_opnd_ready),
+      .o_tlb_req_valid   (o_tlb_req_valid),
+      .o_tlb_req         (o_tlb_req),
+      .i_tlb_req_ready   (i_tlb_req_ready),
+      .i_tlb_rsp_valid   (i_tlb_rsp_valid),
+      .i_tlb_rsp         (i_tlb_rsp),
+      .o_xlate_valid     (o_xlate_valid),
+      .o_xlate           (o_xlate),
+      .i_kill_valid      (i_kill_valid),
+      .i_kill_mask       (i_kill_mask),
+      .i_ans_event_valid (i_ans_event_valid),
+      .i_ans_event       (i_ans_event),
+      .i_irq_accept_valid(i_irq_accept_valid),
+      .i_irq_accept      (i_irq_accept),
+      .i_rel_valid       (i_rel_valid),
+      .i_rel             (i_rel),
+      .i_ret_valid       (i_ret_valid),
+      .i_ret             (i_ret),
+      .o_mem_valid       (o_mem_valid),
+      .o_mem             (o_mem),
+      .i_mem_ready       (i_mem_ready),
+      .o_err_status      (o_err_status)
+  );
+
+  // Shadow of the records
+  logic instr_stable;
+  logic instr_tag_free;
+  logic tlb_answer_owed;
+  logic mem_ready_legal;
+  logic retire_finished;
+  logic kill_unreleased;
+  logic release_rising;
+  logic release_below_stop;
+  logic [NUM_LOOKUPS-1:0] tlb_owed;
+  logic [NUM_RECORDS-1:0] held;
+  logic report_once;
+  logic report_complete;
+  logic report_cutoff;
+  logic access_limits;
+  logic access_order;
+  logic access_kill;
+  logic progress;
+
+  avc_mau_track #(
+      .MAX_ELEMS     (MAX_ELEMS),
+      .PROGRESS_BOUND(PROGRESS_BOUND)
+  ) u_track (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_instr_valid       (i_instr_valid),
+      .i_instr             (i_instr),
+      .o_instr_ready       (o_instr_ready),
+      .o_tlb_req_valid     (o_tlb_req_valid),
+      .o_tlb_req           (o_tlb_req),
+      .i_tlb_req_ready     (i_tlb_req_ready),
+      .i_tlb_rsp_valid     (i_tlb_rsp_valid),
+      .i_tlb_rsp           (i_tlb_rsp),
+      .o_xlate_valid       (o_xlate_valid),
+      .o_xlate             (o_xlate),
+      .i_kill_valid        (i_kill_valid),
+      .i_kill_mask         (i_kill_mask),
+      .i_ans_event_valid   (i_ans_event_valid),
+      .i_ans_event         (i_ans_event),
+      .i_irq_accept_valid  (i_irq_accept_valid),
+      .i_irq_accept        (i_irq_accept),
+      .i_rel_valid         (i_rel_valid),
+      .i_rel               (i_rel),
+      .i_ret_valid         (i_ret_valid),
+      .i_ret               (i_ret),
+      .o_mem_valid         (o_mem_valid),
+      .o_mem               (o_mem),
+      .i_mem_ready         (i_mem_ready),
+      .i_alloc             (dut.alloc),
+      .i_alloc_rec         (dut.alloc_rec),
+      .i_rec_state         (dut.rec_state),
+      .o_instr_stable      (instr_stable),
+      .o_instr_tag_free    (instr_tag_free),
+      .o_tlb_answer_owed   (tlb_answer_owed),
+      .o_mem_ready_legal   (mem_ready_legal),
+      .o_retire_finished   (retire_finished),
+      .o_kill_unreleased   (kill_unreleased),
+      .o_release_rising    (release_rising),
+      .o_release_below_stop(release_below_stop),
+      .o_tlb_owed          (tlb_owed),
+      .o_held              (held),
+      .o_report_once       (report_once),
+      .o_report_complete   (report_complete),
+      .o_report_cutoff     (report_cutoff),
+      .o_access_limits     (access_limits),
+      .o_access_order      (access_order),
+      .o_access_kill       (access_kill),
+      .o_progress          (progress)
+  );
+
+  // Reset in the first cycle only
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  assume property (@(posedge i_clk) i_rst_n == started_r);
+
+  // Clock gates in function mode ("i_test_en", low in function)
+  assume property (@(posedge i_clk) !i_test_en);
+
+  // Port rules of the interface chapter
+  // Instructions: stable until taken unless killed
+  assume property (@(posedge i_clk) !i_rst_n || instr_stable);
+  // VCU notices: a tag is live in at most one record
+  assume property (@(posedge i_clk) !i_rst_n || instr_tag_free);
+  // TLB port: every answer is for an owed request
+  assume property (@(posedge i_clk) !i_rst_n || tlb_answer_owed);
+  // Memory accesses: ready only with valid
+  assume property (@(posedge i_clk) !i_rst_n || mem_ready_legal);
+  // VCU notices: retire after the last report or a stop
+  assume property (@(posedge i_clk) !i_rst_n || retire_finished);
+  // VCU notices: no kill of a released store
+  assume property (@(posedge i_clk) !i_rst_n || kill_unreleased);
+  // VCU notices: release limits only rise
+  assume property (@(posedge i_clk) !i_rst_n || release_rising);
+  // VCU notices: nothing released at or above a stop or a reported fault
+  assume property (@(posedge i_clk) !i_rst_n || release_below_stop);
+
+  // Reduced input space: short vectors, no operand beats
+  // Masked and indexed instructions owe operand beats, which this harness does not model, so the
+  // operand port stays idle and those shapes are left to simulation.
+  assume property (@(posedge i_clk) !i_instr_valid || i_instr.evl <= VL_W'(MAX_ELEMS));
+  assume property (@(posedge i_clk) !i_instr_valid || !i_instr.masked);
+  assume property (@(posedge i_clk) !i_instr_valid || i_instr.mem_mode != MEM_INDEXED);
+  assume property (@(posedge i_clk) !i_opnd_valid);
+
+`ifdef PROGRESS
+  // Cooperative environment: lookups answered at once, memory always ready, no notices, loads
+  assume property (@(posedge i_clk) !i_rst_n || i_tlb_req_ready);
+  assume property (@(posedge i_clk) !i_rst_n || tlb_owed == '0 || i_tlb_rsp_valid);
+  assume property (@(posedge i_clk) !i_rst_n || !o_mem_valid || i_mem_ready);
+  assume property (@(posedge i_clk) !i_kill_valid && !i_ans_event_valid && !i_irq_accept_valid);
+  assume property (@(posedge i_clk) !i_rel_valid && !i_ret_valid);
+  assume property (@(posedge i_clk) !i_instr_valid || !i_instr.store);
+
+  a_progress :
+  assert property (@(posedge i_clk) !i_rst_n || progress);
+`else
+  // Properties
+  a_report_once :
+  assert property (@(posedge i_clk) !i_rst_n || report_once);
+  a_report_complete :
+  assert property (@(posedge i_clk) !i_rst_n || report_complete);
+  a_report_cutoff :
+  assert property (@(posedge i_clk) !i_rst_n || report_cutoff);
+  a_access_limits :
+  assert property (@(posedge i_clk) !i_rst_n || access_limits);
+  a_access_order :
+  assert property (@(posedge i_clk) !i_rst_n || access_order);
+  a_access_kill :
+  assert property (@(posedge i_clk) !i_rst_n || access_kill);
+`endif
+
+`ifdef COVER
+  // Reachability
+  cover property (@(posedge i_clk) i_rst_n && o_mem_valid && i_mem_ready);
+  cover property (@(posedge i_clk) i_rst_n && o_xlate_valid != '0 && o_xlate[0].fault);
+  cover property (@(posedge i_clk) i_rst_n && held == '1);
+  cover property (@(posedge i_clk) i_rst_n && o_mem_valid && o_mem.store && i_mem_ready);
+`endif
+
+endmodule

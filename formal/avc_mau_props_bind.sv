@@ -1,0 +1,32 @@
+// Memory address unit properties bound into every simulation
+
+bind avc_mau avc_mau_props u_props (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_instr_valid     (i_instr_valid),
+    .i_instr           (i_instr),
+    .o_instr_ready     (o_instr_ready),
+    .o_tlb_req_valid   (o_tlb_req_valid),
+    .o_tlb_req         (o_tlb_req),
+    .i_tlb_req_ready   (i_tlb_req_ready),
+    .i_tlb_rsp_valid   (i_tlb_rsp_valid),
+    .i_tlb_rsp         (i_tlb_rsp),
+    .o_xlate_valid     (o_xlate_valid),
+    .o_xlate           (o_xlate),
+    .i_kill_valid      (i_kill_valid),
+    .i_kill_mask       (i_kill_mask),
+    .i_ans_event_valid (i_ans_event_valid),
+    .i_ans_event       (i_ans_event),
+    .i_irq_accept_valid(i_irq_accept_valid),
+    .i_irq_accept      (i_irq_accept),
+    .i_rel_valid       (i_rel_valid),
+    .i_rel             (i_rel),
+    .i_ret_valid       (i_ret_valid),
+    .i_ret             (i_ret),
+    .o_mem_valid       (o_mem_valid),
+    .o_mem             (o_mem),
+    .i_mem_ready       (i_mem_ready),
+    .i_alloc           (alloc),
+    .i_alloc_rec       (alloc_rec),
+    .i_rec_state       (rec_state)
+);
