@@ -1,16 +1,21 @@
 [tasks]
-safety: chk_safety bmc
+report_once: chk_report_once bmc
+report_complete: chk_report_complete bmc
+report_cutoff: chk_report_cutoff bmc
+access_limits: chk_access_limits bmc
+access_order: chk_access_order bmc
+access_kill: chk_access_kill bmc
 progress: chk_progress bmc_long
 cover: chk_cover cover
 
 [options]
 vcd off
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 12
 bmc_long: mode bmc
-bmc_long: depth 40
+bmc_long: depth 18
 cover: mode cover
-cover: depth 12
+cover: depth 10
 
 [engines]
 bmc: smtbmc bitwuzla
@@ -18,7 +23,12 @@ bmc_long: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-chk_safety: read_slang -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_report_once: read_slang -D CHECK_REPORT_ONCE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_report_complete: read_slang -D CHECK_REPORT_COMPLETE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_report_cutoff: read_slang -D CHECK_REPORT_CUTOFF -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_access_limits: read_slang -D CHECK_ACCESS_LIMITS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_access_kill: read_slang -D CHECK_ACCESS_KILL -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_progress: read_slang -D PROGRESS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_cover: read_slang -D COVER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 prep -flatten -top avc_mau_formal

@@ -7,7 +7,7 @@ module avc_mau_formal
 /* verilator lint_off VARHIDDEN */
 #(
     parameter int MAX_ELEMS = 8,
-    parameter int PROGRESS_BOUND = 32
+    parameter int PROGRESS_BOUND = 20
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -198,18 +198,30 @@ module avc_mau_formal
 
   a_progress :
   assert property (@(posedge i_clk) !i_rst_n || progress);
-`else
-  // Properties
+`endif
+
+  // Properties, one a task
+`ifdef CHECK_REPORT_ONCE
   a_report_once :
   assert property (@(posedge i_clk) !i_rst_n || report_once);
+`endif
+`ifdef CHECK_REPORT_COMPLETE
   a_report_complete :
   assert property (@(posedge i_clk) !i_rst_n || report_complete);
+`endif
+`ifdef CHECK_REPORT_CUTOFF
   a_report_cutoff :
   assert property (@(posedge i_clk) !i_rst_n || report_cutoff);
+`endif
+`ifdef CHECK_ACCESS_LIMITS
   a_access_limits :
   assert property (@(posedge i_clk) !i_rst_n || access_limits);
+`endif
+`ifdef CHECK_ACCESS_ORDER
   a_access_order :
   assert property (@(posedge i_clk) !i_rst_n || access_order);
+`endif
+`ifdef CHECK_ACCESS_KILL
   a_access_kill :
   assert property (@(posedge i_clk) !i_rst_n || access_kill);
 `endif

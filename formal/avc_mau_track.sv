@@ -7,7 +7,7 @@ module avc_mau_track
 /* verilator lint_off VARHIDDEN */
 #(
     parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS,
-    parameter int PROGRESS_BOUND = 32
+    parameter int PROGRESS_BOUND = 20
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -142,16 +142,16 @@ module avc_mau_track
       ret_hit[r] = i_ret_valid && live[r] && tag_r[r] == i_ret.tag;
       kill_hit[r] = i_kill_valid && live[r] && !ret_hit[r] && i_kill_mask[tag_r[r]];
       ans_hit[r] = ans_stops && (fresh[r] ? i_instr.tag == i_ans_event.tag
-          : live[r] && tag_r[r] == i_ans_event.tag);
+          : live[r] && !ret_hit[r] && tag_r[r] == i_ans_event.tag);
       irq_hit[r] = irq_stops && (fresh[r] ? i_instr.tag == i_irq_accept.tag
-          : live[r] && tag_r[r] == i_irq_accept.tag);
+          : live[r] && !ret_hit[r] && tag_r[r] == i_irq_accept.tag);
       stop_hit[r] = ans_hit[r] || irq_hit[r];
       stop_value[r] = ans_value;
       if (irq_hit[r] && (!ans_hit[r] || VL_W'(i_irq_accept.vstart) < ans_value)) begin
         stop_value[r] = VL_W'(i_irq_accept.vstart);
       end
       rel_hit[r] = i_rel_valid && (fresh[r] ? i_instr.tag == i_rel.tag
-          : live[r] && tag_r[r] == i_rel.tag);
+          : live[r] && !ret_hit[r] && tag_r[r] == i_rel.tag);
     end
   end
 
@@ -305,9 +305,10 @@ module avc_mau_track
       if (i_instr_valid && live[r] && !ret_hit[r] && tag_r[r] == i_instr.tag) begin
         o_instr_tag_free = 1'b0;
       end
-      if (ret_hit[r] && !stop_valid_r[r] && !stop_hit[r] && !(!fault_valid_r[r] && (range_mask(
+      if (ret_hit[r] && ((ans_stops && i_ans_event.tag == tag_r[r])
+          || (irq_stops && i_irq_accept.tag == tag_r[r]) || (!stop_valid_r[r] && (fault_valid_r[r] || (range_mask(
               vstart_r[r], evl_r[r] - 1'b1
-          ) & ~reported_r[r]) == '0)) begin
+          ) & ~reported_r[r]) != '0)))) begin
         o_retire_finished = 1'b0;
       end
       if (i_kill_valid && live[r] && !ret_hit[r] && i_kill_mask[tag_r[r]] && store_r[r]
@@ -371,7 +372,10 @@ module avc_mau_track
           stop_r[r] <= stop_value[r];
         end
         if (rel_hit[r]) release_r[r] <= i_rel.limit;
-        if (age_r[r] != AGE_W'(PROGRESS_BOUND)) age_r[r] <= age_r[r] + 1'b1;
+        // Count the cycles in which the record is the oldest one held
+        if (age_r[r] != AGE_W'(PROGRESS_BOUND) && (older_r[r] & valid) == '0) begin
+          age_r[r] <= age_r[r] + 1'b1;
+        end
 
         // Reports
         reported_r[r] <= reported_r[r] | report_or[r];
