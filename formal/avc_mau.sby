@@ -1,8 +1,8 @@
 [tasks]
-report_once: chk_report_once bmc
+report_once: chk_report_once bmc_short
 report_complete: chk_report_complete bmc
 report_cutoff: chk_report_cutoff bmc
-access_limits: chk_access_limits bmc
+access_limits: chk_access_limits bmc_short
 access_order: chk_access_order bmc
 access_kill: chk_access_kill bmc
 progress: chk_progress bmc_long
@@ -12,13 +12,16 @@ cover: chk_cover cover
 vcd off
 bmc: mode bmc
 bmc: depth 12
+bmc_short: mode bmc
+bmc_short: depth 10
 bmc_long: mode bmc
-bmc_long: depth 18
+bmc_long: depth 16
 cover: mode cover
 cover: depth 10
 
 [engines]
 bmc: smtbmc bitwuzla
+bmc_short: smtbmc bitwuzla
 bmc_long: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 

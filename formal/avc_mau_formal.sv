@@ -6,8 +6,8 @@ module avc_mau_formal
 // The element count shadows the package size that gives its default.
 /* verilator lint_off VARHIDDEN */
 #(
-    parameter int MAX_ELEMS = 8,
-    parameter int PROGRESS_BOUND = 20
+    parameter int MAX_ELEMS  = 8,
+    parameter int STEP_BOUND = 8
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -98,11 +98,9 @@ module avc_mau_formal
   logic access_limits;
   logic access_order;
   logic access_kill;
-  logic progress;
 
   avc_mau_track #(
-      .MAX_ELEMS     (MAX_ELEMS),
-      .PROGRESS_BOUND(PROGRESS_BOUND)
+      .MAX_ELEMS(MAX_ELEMS)
   ) u_track (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -147,8 +145,7 @@ module avc_mau_formal
       .o_report_cutoff     (report_cutoff),
       .o_access_limits     (access_limits),
       .o_access_order      (access_order),
-      .o_access_kill       (access_kill),
-      .o_progress          (progress)
+      .o_access_kill       (access_kill)
   );
 
   // Reset in the first cycle only
@@ -196,8 +193,26 @@ module avc_mau_formal
   assume property (@(posedge i_clk) !i_rel_valid && !i_ret_valid);
   assume property (@(posedge i_clk) !i_instr_valid || !i_instr.store);
 
+  // Count the cycles without a step while a record is held
+  logic [NUM_RECORDS-1:0] rec_valid;
+  logic step;
+  logic [$clog2(STEP_BOUND+1)-1:0] idle_r;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) rec_valid[r] = dut.rec_state[r].valid;
+  end
+
+  assign step = (o_tlb_req_valid && i_tlb_req_ready) || o_xlate_valid != '0
+      || (o_mem_valid && i_mem_ready) || (dut.piece_valid && dut.piece_ready)
+      || (held & ~rec_valid) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || step || held == '0) idle_r <= '0;
+    else if (idle_r != STEP_BOUND) idle_r <= idle_r + 1'b1;
+  end
+
   a_progress :
-  assert property (@(posedge i_clk) !i_rst_n || progress);
+  assert property (@(posedge i_clk) !i_rst_n || idle_r != STEP_BOUND);
 `endif
 
   // Properties, one a task

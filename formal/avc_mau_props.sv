@@ -41,7 +41,6 @@ module avc_mau_props
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_LOOKUPS-1:0] tlb_owed;
   logic [NUM_RECORDS-1:0] held;
-  logic progress;
   // verilator lint_on UNUSEDSIGNAL
   logic instr_stable;
   logic instr_tag_free;
@@ -102,8 +101,7 @@ module avc_mau_props
       .o_report_cutoff     (report_cutoff),
       .o_access_limits     (access_limits),
       .o_access_order      (access_order),
-      .o_access_kill       (access_kill),
-      .o_progress          (progress)
+      .o_access_kill       (access_kill)
   );
 
   // Port rules that the proofs assume

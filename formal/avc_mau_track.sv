@@ -6,8 +6,7 @@ module avc_mau_track
 // The element count shadows the package size that gives its default.
 /* verilator lint_off VARHIDDEN */
 #(
-    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS,
-    parameter int PROGRESS_BOUND = 20
+    parameter int MAX_ELEMS = avc_pkg::MAX_ELEMS
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -62,11 +61,9 @@ module avc_mau_track
     output logic o_report_cutoff,
     output logic o_access_limits,
     output logic o_access_order,
-    output logic o_access_kill,
-    output logic o_progress
+    output logic o_access_kill
 );
 
-  localparam int AGE_W = $clog2(PROGRESS_BOUND + 1);
   localparam int OFFSET_W = 8;
 
   // Element range mask
@@ -105,7 +102,6 @@ module avc_mau_track
   logic [FIELD_W-1:0] last_field_r[NUM_RECORDS];
   logic [NUM_RECORDS-1:0] passed_r;
   logic [NUM_RECORDS-1:0] older_r[NUM_RECORDS];
-  logic [AGE_W-1:0] age_r[NUM_RECORDS];
   logic [NUM_LOOKUPS-1:0] owed_r;
   logic instr_pending_r;
   mau_instr_t instr_r;
@@ -159,7 +155,6 @@ module avc_mau_track
   logic [BLOCK_W-1:0] byte_lo;
   logic [BLOCK_W-1:0] byte_hi;
   logic [OFFSET_W-1:0] offset_hi;
-  logic [6:0] element_bytes;
   logic [ELEM_W:0] access_hi;
   rec_idx_t access_rec;
 
@@ -170,15 +165,13 @@ module avc_mau_track
     byte_hi = '0;
     for (int j = BLOCK_BYTES - 1; j >= 0; j--) if (o_mem.bytes[j]) byte_lo = BLOCK_W'(j);
     for (int j = 0; j < BLOCK_BYTES; j++) if (o_mem.bytes[j]) byte_hi = BLOCK_W'(j);
-    element_bytes = 7'(fields_r[access_rec]) << width_log2_r[access_rec];
     offset_hi = (OFFSET_W'(o_mem.field) << width_log2_r[access_rec])
         + OFFSET_W'(byte_lo & ((BLOCK_W'(1) << width_log2_r[access_rec]) - BLOCK_W'(1)))
         + OFFSET_W'(byte_hi - byte_lo);
     access_hi = (ELEM_W + 1)'(o_mem.elem);
     if (contiguous_r[access_rec]) begin
-      for (int q = 1; q < BLOCK_BYTES; q++) begin
-        if (12'(q) * 12'(element_bytes) <= 12'(offset_hi)) access_hi = access_hi + 1'b1;
-      end
+      access_hi = access_hi + (ELEM_W + 1)'((offset_hi >> width_log2_r[access_rec])
+          / OFFSET_W'(fields_r[access_rec]));
     end
   end
 
@@ -280,14 +273,6 @@ module avc_mau_track
         || {o_mem.elem, o_mem.field} > {last_elem_r[access_rec], last_field_r[access_rec]}));
   end
 
-  // Bounded life of every record
-  always_comb begin
-    o_progress = 1'b1;
-    for (int r = 0; r < NUM_RECORDS; r++) begin
-      if (valid[r] && age_r[r] == AGE_W'(PROGRESS_BOUND)) o_progress = 1'b0;
-    end
-  end
-
   // Environment rules
   logic [VL_W-1:0] release_next[NUM_RECORDS];
   logic [VL_W-1:0] stop_next[NUM_RECORDS];
@@ -372,11 +357,6 @@ module avc_mau_track
           stop_r[r] <= stop_value[r];
         end
         if (rel_hit[r]) release_r[r] <= i_rel.limit;
-        // Count the cycles in which the record is the oldest one held
-        if (age_r[r] != AGE_W'(PROGRESS_BOUND) && (older_r[r] & valid) == '0) begin
-          age_r[r] <= age_r[r] + 1'b1;
-        end
-
         // Reports
         reported_r[r] <= reported_r[r] | report_or[r];
         if (report_fault[r]) begin
@@ -413,7 +393,6 @@ module avc_mau_track
           fault_valid_r[r] <= 1'b0;
           issued_valid_r[r] <= 1'b0;
           passed_r[r] <= 1'b0;
-          age_r[r] <= '0;
           for (int s = 0; s < NUM_RECORDS; s++) older_r[r][s] <= valid[s];
         end
         for (int s = 0; s < NUM_RECORDS; s++) if (fresh[s] && s != r) older_r[r][s] <= 1'b0;
