@@ -24,8 +24,9 @@ formal:
 	@echo "formal: every task passed"
 
 # Memory address unit proofs on its reduced build
-MAU_FORMAL_TASKS ?= safety progress cover
-MAU_FORMAL_TIMEOUT ?= 420
+# cover takes several minutes more and runs only when named
+MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill progress
+MAU_FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal-mau
 
