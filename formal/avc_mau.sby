@@ -1,5 +1,5 @@
 [tasks]
-report_once: chk_report_once bmc_short
+report_once: chk_report_once bmc_first
 report_complete: chk_report_complete bmc
 report_cutoff: chk_report_cutoff bmc
 access_limits: chk_access_limits bmc_short
@@ -12,6 +12,8 @@ cover: chk_cover cover
 vcd off
 bmc: mode bmc
 bmc: depth 12
+bmc_first: mode bmc
+bmc_first: depth 9
 bmc_short: mode bmc
 bmc_short: depth 10
 bmc_long: mode bmc
@@ -21,6 +23,7 @@ cover: depth 10
 
 [engines]
 bmc: smtbmc bitwuzla
+bmc_first: smtbmc bitwuzla
 bmc_short: smtbmc bitwuzla
 bmc_long: smtbmc bitwuzla
 cover: smtbmc bitwuzla

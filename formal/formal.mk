@@ -24,9 +24,8 @@ formal:
 	@echo "formal: every task passed"
 
 # Memory address unit proofs on its reduced build
-# cover takes several minutes more and runs only when named
-MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill progress
-MAU_FORMAL_TIMEOUT ?= 600
+MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill progress cover
+MAU_FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal-mau
 
