@@ -59,7 +59,7 @@ It runs, in order:
 | `make replay` | Bare-metal RVV programs under QEMU, replayed into the block |
 | `make test` | Every test in `dv/tests.list` under the simulator, each from a random start state of the design |
 | `make coverage` | The same tests in Verilator: RTL line and branch coverage against 90%, and every cover point of the test plan |
-| `make formal` | SymbiYosys proofs on the reduced build (4 entries, 8 elements) |
+| `make formal` | SymbiYosys proofs on the reduced build (4 entries, 8 elements), and bounded checks of the memory address unit's reduced build (`make formal-mau` alone) |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of `rtl/` under `build/` |
 
 Select tests with `make test TESTS=tb:random_mix`. Outside CI, `make synth`
@@ -148,6 +148,7 @@ Each of these has a directed test of its own, listed with the rest in
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
+| Memory address unit formal checks on its reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved | 7 of 7 pass as bounded checks, none unbounded: reports once (depth 9), reports complete up to the lowest fault, report cutoff, access order and kill cutoff (depth 12), access limits (depth 10), a step every 8 cycles (depth 16); 6 min 2 s under a load average of about 100 | `make formal-mau` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +18.8 ps | `make synth` |
 | Area and flops before placement | none | 7,774.5 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
@@ -196,6 +197,10 @@ the gate-level run of `random_mix`.
   the retire-order property fails at depth 4, and the idle-progress property
   was not decided within 900 s. Both run in every simulation as bound
   assertions, and neither runs in CI (`formal/README.rst`).
+- Memory address unit formal checks are bounded only, at depths 9 to 16 from
+  reset, which reach the first few accesses. They leave out masked and
+  indexed instructions, and no finish time of an instruction is proved, only
+  a step every 8 cycles (`formal/README.rst`).
 - Timing margins are thin: +18.8 ps before placement, +43.8 ps at the slow
   corner after routing, and unrelated one-line changes have moved the
   pre-placement slack by up to 60 ps.
