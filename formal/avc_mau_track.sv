@@ -134,7 +134,8 @@ module avc_mau_track
       valid[r] = held_r[r] && i_rec_state[r].valid;
       live[r] = valid[r] && !retired_r[r] && !dead_r[r];
       fresh[r] = i_alloc && i_alloc_rec == rec_idx_t'(r);
-      freed[r] = held_r[r] && !i_rec_state[r].valid;
+      // A record can be freed and taken again in one cycle without its valid bit falling
+      freed[r] = held_r[r] && (!i_rec_state[r].valid || fresh[r]);
       ret_hit[r] = i_ret_valid && live[r] && tag_r[r] == i_ret.tag;
       kill_hit[r] = i_kill_valid && live[r] && !ret_hit[r] && i_kill_mask[tag_r[r]];
       ans_hit[r] = ans_stops && (fresh[r] ? i_instr.tag == i_ans_event.tag
@@ -393,7 +394,7 @@ module avc_mau_track
           fault_valid_r[r] <= 1'b0;
           issued_valid_r[r] <= 1'b0;
           passed_r[r] <= 1'b0;
-          for (int s = 0; s < NUM_RECORDS; s++) older_r[r][s] <= valid[s];
+          for (int s = 0; s < NUM_RECORDS; s++) older_r[r][s] <= valid[s] && s != r;
         end
         for (int s = 0; s < NUM_RECORDS; s++) if (fresh[s] && s != r) older_r[r][s] <= 1'b0;
       end
