@@ -1,6 +1,7 @@
 -F ../rtl/avc_vcu.f
 -F ../formal/avc_vcu_props.f
 -F ../rtl/avc_mau.f
+-F ../formal/avc_mau_props.f
 +incdir+tb
 +incdir+mau
 +incdir+sys
