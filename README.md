@@ -148,7 +148,7 @@ Each of these has a directed test of its own, listed with the rest in
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
-| Memory address unit formal checks on its reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved | 7 of 7 pass as bounded checks, none unbounded: reports once (depth 9), reports complete up to the lowest fault, report cutoff, access order and kill cutoff (depth 12), access limits (depth 10), a step every 8 cycles (depth 16); 6 min 2 s under a load average of about 100 | `make formal-mau` |
+| Memory address unit formal checks on its reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved | 7 of 7 pass as bounded checks, none unbounded: reports once (depth 9), reports complete up to the lowest fault, report cutoff, access order and kill cutoff (depth 12), access limits (depth 10), a step every 8 cycles (depth 16); 9 min 45 s under a load average of 57 to 134 | `make formal-mau` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +18.8 ps | `make synth` |
 | Area and flops before placement | none | 7,774.5 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
