@@ -347,7 +347,7 @@ class avc_irq_back_to_back_test extends avc_test;
     env.scalar.resume = 1'b1;
   endtask
 
-  // A retirement in the start cycle, then the first request after a reset, after the random run
+  // A retirement just before the start cycle, then the first request after a reset, after the random run
   task progress_late(avc_env env);
     avc_instr head = avc_instr::arith(FU_ALU, EEW_32, 16);
     avc_instr young = avc_instr::arith(FU_MAC, EEW_32, 16);
@@ -382,7 +382,7 @@ class avc_irq_back_to_back_test extends avc_test;
     env.wait_idle();
 
     // Nothing retired since that head accept. A head load with no groups retires while the level is high,
-    // and its retire cycle starts the request.
+    // and the request starts in the cycle after its retire cycle, which is its record cycle.
     what = "level high before the retirement of a load with no groups";
     $display("cycle %0d: %s", env.cycle, what);
     load = avc_instr::mem(FU_LOAD, MEM_UNIT, EEW_32, 0);
@@ -394,16 +394,16 @@ class avc_irq_back_to_back_test extends avc_test;
     env.scalar.raise_irq();
     env.wait_retired(load);
     wait_accept(env, rise, 40, r);
-    expect_point(env, r, load.ret_cycle - 1, 3, 1'b0, user, {what, ", from its retire cycle"});
+    expect_point(env, r, load.ret_cycle, 3, 1'b0, user, {what, ", from the cycle after its retire cycle"});
     env.wait_idle();
 
-    // Reset, then nothing has retired since it
+    // Reset, which counts as a retirement
     env.assert_reset(3);
     env.wait_cycles(1);
     while (env.reset_left > 0) env.wait_cycles(1);
 
-    // Nothing has retired since reset and nothing is written: the point lands after a resolved arithmetic head
-    what = "first request after reset, resolved arithmetic head, nothing written or retired";
+    // Nothing is written and reset counts as a retirement: the request kills the resolved arithmetic head
+    what = "first request after reset, resolved arithmetic head, nothing written";
     $display("cycle %0d: %s", env.cycle, what);
     head = avc_instr::arith(FU_ALU, EEW_32, 16);
     head.hold_requests = 1'b1;
@@ -416,7 +416,7 @@ class avc_irq_back_to_back_test extends avc_test;
     rise = env.cycle;
     env.scalar.raise_irq();
     wait_accept(env, rise, 40, r);
-    expect_point(env, r, rise, 3, 1'b1, head, what);
+    expect_point(env, r, rise, 3, 1'b0, head, what);
     head.hold_requests = 1'b0;
     young.hold_requests = 1'b0;
     env.wait_idle();

@@ -496,7 +496,9 @@ class avc_trap_model extends avc_ref_model;
     irq_no_release.delete();
     irq_wait_since = NEVER;
     irq_last_accept = -NEVER;
-    irq_retired_since = 1'b0;
+
+    // Reset counts as a retirement, so the first request after it has progress
+    irq_retired_since = 1'b1;
   endfunction
 
   function bit in_window(int cycle);
@@ -1417,7 +1419,9 @@ class avc_trap_model extends avc_ref_model;
   // Progress condition of the start rule; empty_only drops the dispatch clause of the empty table
   function bit irq_progress(int cycle, avc_in_t in, avc_out_t out, avc_out_t next, bit empty_only);
     bit dispatched = in.disp_valid === 1'b1 && out.disp_ready === 1'b1;
-    if (irq_retired_since || next.ret_valid === 1'b1) return 1'b1;
+
+    // A retirement in this cycle is not counted yet; it sets the flag for the next one
+    if (irq_retired_since) return 1'b1;
     foreach (table_q[i]) if (written_before(at(i), cycle)) return 1'b1;
     if (table_q.size() > 0) return table_q[0].resolved_cycle <= cycle && !table_q[0].is_mem;
     return empty_only || !dispatched;
@@ -1500,7 +1504,7 @@ class avc_trap_model extends avc_ref_model;
     irq_live.waited_event = irq_wait_event;
     irq_live.waited_progress = irq_wait_progress;
     irq_live.after_accept = irq_wait_since - irq_last_accept;
-    irq_live.retired_before = irq_retired_since || next.ret_valid === 1'b1;
+    irq_live.retired_before = irq_retired_since;
     for (int c = cycle + 1; c <= cycle + 3; c++) irq_hold[c] = 1'b1;
     for (int c = cycle + 1; c <= cycle + 4; c++) irq_no_release[c] = 1'b1;
   endfunction
