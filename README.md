@@ -141,13 +141,13 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests | all pass | 118 of 125, the 7 failures listed under known issues | `make test` |
+| Tests | all pass | 130 of 139, the 9 failures listed under known issues | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
-| Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 3 cycles over 546 and 788 accepts on two seeds | `make test TESTS=tb:irq_latency` |
-| Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 33 at most and 10.5 on average over 866 accepts on seed 2; seed 1 fails on its first request after reset | `make test TESTS=tb:irq_latency` |
+| Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 4 cycles at most over 846 accepts on seed 2; seed 1 fails at its 13,698th cycle, on the point issue under known issues | `make test TESTS=tb:irq_latency` |
+| Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 33 at most and 10.5 on average over 866 accepts on seed 2; seed 1 fails as above | `make test TESTS=tb:irq_latency` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,741 (1.99%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
@@ -201,14 +201,16 @@ minutes.
   come far beyond 12 cycles after the request, because it waits for the load
   to retire (design review I2). Stopping inside the arithmetic instruction
   would make the scalar core withdraw a trap it has already been sent.
-- Seven tests fail: `irq_with_trap`, `irq_with_flush`, `irq_random_mix`
-  seeds 1 to 3 and `irq_early` seeds 1 and 2. The testbench's reference model
-  still follows the earlier interrupt rules, in which a flush in a hold cycle
-  cancels the request, no decision is made in a hold cycle and a request may
-  kill an unwritten head again before anything retires. Each first error is
-  the block following the interface specification (a decision that
-  supersedes a request, an accept after a hold-cycle flush, or a request held
-  back for progress). No RTL assertion fires in any test.
+- When it chooses the interrupt point, the block counts an entry that retires
+  in the start cycle T as retired since the last accept, while the interface
+  specification counts only retirements before T ("Interrupt point"). With
+  nothing written and a resolved arithmetic head, the block therefore kills
+  the head where the specification places the point after it. Nine runs fail
+  on this alone and are listed as known: `irq_random_mix` seed 2,
+  `irq_latency` seed 1, `irq_early` seed 1, `irq_faults_random` seeds 1 to 3
+  and `irq_back_to_back` seeds 1 to 3. A reference model that counts the
+  start-cycle retirement for the point passes all nine. No RTL assertion
+  fires in any test.
 - After an accept, a request behind a memory head that has not written waits
   until an entry retires or writes, so back-to-back requests behind a load
   that waits on L2 are accepted only after its first grant (interface
