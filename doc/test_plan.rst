@@ -132,8 +132,9 @@ Top-level tests
        stores and arithmetic, with every instruction retired or squashed, the
        table drained and the watchdog quiet. Around the random run, directed
        cases take the progress rules one at a time: a retirement since the
-       last accept, a first grant, a retirement in the start cycle and the
-       first request after reset
+       last accept, a first grant, a retirement while the level is high
+       (the request starts in the next cycle) and the first request after
+       reset (which kills the unwritten resolved head)
    * - Interrupt latency
      - ``irq_latency``
      - Cycles from the rise of ``i_irq_pending`` to the accept behind
