@@ -149,7 +149,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 4 cycles at most over 846 accepts on seed 2; seed 1 fails at its 13,698th cycle, on the point issue under known issues | `make test TESTS=tb:irq_latency` |
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 33 at most and 10.5 on average over 866 accepts on seed 2; seed 1 fails as above | `make test TESTS=tb:irq_latency` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,741 (1.99%) | `make test TESTS=tb:power_idle` |
-| RTL line and branch coverage over every test | 90% | 100% of 1,189 lines and of 252 branches, 5 exclusions, over the 135 of 139 runs that finished; the target fails, see below | `make coverage` |
+| RTL line and branch coverage over every test | 90% | 100% of 1,189 lines and of 252 branches, 5 exclusions, over the 127 of 139 runs that wrote coverage data (a run that stops on an error or is timed out writes none); the target fails, see below | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112, over the same runs | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 1 of 6 proved unbounded after the interrupt rework: drain window (PDR). Store release, grants and flags pass their base case, but the induction step at depth 4 fails on the harness's interrupt lemma, and bounded to depth 12 they pass. Retire order and idle drain were not run | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
@@ -195,7 +195,7 @@ minutes.
   the 600 s wall-clock limit in Verilator, so their coverage is not counted,
   and `irq_random_mix` seed 1, whose stimulus differs from the simulator's
   run, fails there on the point issue under known issues. The coverage rows
-  above are over the runs that finished. Of the mutant rows, only the
+  above are over the runs that wrote coverage data. Of the mutant rows, only the
   fourteen on the changed files were run again after the rework (all killed
   or proved equivalent).
 
