@@ -261,7 +261,7 @@ first release (F3 and F1 below), and I2 stands in the README's known issues.
 Interrupt and tag rework
 ------------------------
 
-The cases below were found after the first release, F4 and F5 by the formal
+The cases below were found after the first release, F4 to F6 by the formal
 proof work on the reduced build. Each changed the interface specification
 and the RTL as shown.
 
@@ -330,6 +330,20 @@ and the RTL as shown.
        for a completed group sets the new sticky error bit
        ``ERR_WRITE_DONE``.
      - ``dir_write_retiring``
+   * - F6
+     - Found by the formal idle proof. A head store of one element waits for
+       its release behind an integer instruction that has written. The level
+       rises again in the cycle after each accept, and every request starts
+       at once because the younger entry has written. Releases are held in
+       every start, hold and accept cycle, so the store never releases and
+       no entry retires.
+     - High
+     - The write that meets the progress condition must be the oldest
+       entry's own, after the last accept that was not ``idle``. Until the
+       head writes or an entry retires, no request starts behind a memory
+       head, so its release is picked. A resolved arithmetic head still gets
+       the accept 3 cycles after the rise.
+     - ``irq_back_to_back``, ``make formal`` (``idle``)
 
 Memory address unit review
 --------------------------

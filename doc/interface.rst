@@ -950,7 +950,12 @@ A cycle T starts a request when all of these hold in T:
       ``idle`` and before T. A reset counts as such a retirement, so the
       first request after reset meets this condition. A retirement in T
       itself counts from T + 1.
-   b. A table entry has written (see "Interrupt point").
+   b. The oldest table entry has written in a cycle after the last accept
+      cycle that was not ``idle``, up to and including T. A store writes in
+      the cycle of a release update on ``o_rel`` that names it, and any other
+      entry in the cycle after one of its write requests is granted. A grant
+      to the store FU is no write, and writes by younger entries do not
+      count.
    c. The oldest table entry is resolved and is not a memory entry.
    d. The table is empty and no instruction is dispatched in T.
 
@@ -1025,9 +1030,15 @@ accept kills the oldest table entry only when an entry has retired since the
 last accept that was not ``idle``. In every other accept the table is empty, or the oldest
 entry completes before the interrupt is taken (it lies before a written entry
 or is the point of an ``after`` accept), or it is stopped above its vstart
-(it has written). Between two accepts the oldest
-instruction therefore retires or writes or releases at least one element
-group, and a table of stores drains under any request pattern.
+(it has written). After an accept that is not ``idle``, the next request waits
+until an entry retires or the oldest entry writes, unless the oldest entry is
+resolved and not a memory entry, in which case every accept places the point
+after it and it completes. A release is held back only in cycles that meet
+condition 5, so writes by younger entries never keep the oldest store from
+releasing. Between two accepts the oldest instruction therefore
+retires, is granted a write or releases at least one element, unless it is a
+resolved arithmetic entry that no accept can kill, and a table of stores
+drains under any request pattern.
 
 The rise below is the first cycle in which the level is high and the block is
 armed. Let T0 be the first cycle at or after the rise that meets every start
@@ -1048,10 +1059,11 @@ decision in T0 + 1 or T0 + 2 supersedes the request.
    * - Progress condition not met at the rise, no event or stopped entry
        outstanding
      - 3 cycles after the first cycle that meets it: the retire cycle of an
-       entry (the cycle before its record), the cycle after a grant to a
-       table entry, the cycle of a release update on ``o_rel``, the first
-       cycle in which the oldest entry is resolved and not a memory entry,
-       or a cycle with an empty table and no dispatch
+       entry (the cycle before its record), the cycle after a grant to the
+       oldest entry, the cycle of a release update on ``o_rel`` that names
+       the oldest entry, the first cycle in which the oldest entry is
+       resolved and not a memory entry, or a cycle with an empty table and no
+       dispatch
    * - An event or a stopped entry outstanding at the rise, or a decision
        that supersedes the request
      - At the earliest 4 cycles after the retire cycle of that entry, or 4
@@ -1061,6 +1073,11 @@ Behind an instruction that is neither a reduction nor a memory access, which
 is resolved because the scalar core's commit point waits on it, the accept
 therefore comes 3 cycles after the rise, within the 12 cycles that the
 requirements set.
+
+Behind a memory entry at the head, a request that follows an accept that was
+not ``idle`` waits for that entry's next write or for a retirement. Its
+latency then depends on translation and the memory system, and the block sets
+no bound for it.
 
 Interrupt point
 ~~~~~~~~~~~~~~~

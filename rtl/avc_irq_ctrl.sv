@@ -50,6 +50,7 @@ module avc_irq_ctrl
     input logic [MAX_GROUPS-1:0] i_granted_groups[NUM_ENTRIES],
     input logic [VL_W-1:0] i_release_limit[NUM_ENTRIES],
     input logic [NUM_ENTRIES-1:0] i_released,
+    input logic [NUM_ENTRIES-1:0] i_wrote,
 
     // Hold, kill and stop mark
     output logic o_hold,
@@ -145,6 +146,8 @@ module avc_irq_ctrl
 
   // Progress and the accept payload
   logic retired_r;
+  logic head_wrote_r;
+  logic head_wrote;
   logic table_empty;
   logic head_plain;
   logic force_head;
@@ -167,13 +170,15 @@ module avc_irq_ctrl
   // An accept kills an unwritten head only when an entry has retired since the
   // last accept that was not idle. Without one, a resolved arithmetic head
   // cannot trap, so the point goes after it and it completes, and a memory
-  // head must write first.
+  // head must write first. A write by a younger entry does not count, because
+  // back-to-back requests would then block the head's store release for good.
   // An empty table may start only when nothing is dispatched into it, because
   // that instruction would be the head that the accept kills.
   assign head_plain = i_valid[head_index] && i_resolved[head_index] &&
       (i_entry[head_index].op_class != FU_LOAD) && (i_entry[head_index].op_class != FU_STORE);
   assign force_head = !retired_r && head_plain;
-  assign progress = retired_r || (|written_resolved) || head_plain;
+  assign head_wrote = (head_wrote_r || i_wrote[head_index]) && i_resolved[head_index];
+  assign progress = retired_r || head_wrote || head_plain;
 
   // A trap or trim decided in the start cycle stops the start, and one in a
   // hold cycle cancels the request, so no decision ever waits for it
@@ -201,12 +206,15 @@ module avc_irq_ctrl
       hold_r    <= 1'b0;
       accept_r  <= 1'b0;
       retired_r <= 1'b1;
+      head_wrote_r <= 1'b0;
     end else begin
       phase_r   <= phase_nxt;
       armed_r   <= armed_nxt;
       hold_r    <= phase_nxt != PHASE_IDLE;
       accept_r  <= phase_nxt == PHASE_ACCEPT;
       retired_r <= !(accept_r && !accept_payload_r.idle) && (retired_r || i_retire);
+      head_wrote_r <= !(accept_r && !accept_payload_r.idle) && i_valid[head_index] &&
+          (head_wrote_r || i_wrote[head_index]);
     end
   end
 
@@ -407,8 +415,8 @@ module avc_irq_ctrl
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  // Phase, armed, hold, accept and the retirement flag
-  localparam int UNGATED_FLOPS = 6;
+  // Phase, armed, hold, accept, the retirement flag and the head write flag
+  localparam int UNGATED_FLOPS = 7;
 
   int unsigned total_flops;
   int unsigned enabled_flops;
@@ -494,6 +502,11 @@ module avc_irq_ctrl
   a_head_kill_after_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_accept_valid && !o_accept.idle && !found_r |-> retired_r);
+
+  // A head write flag without a retirement means the head has written
+  a_head_wrote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_wrote_r && i_valid[head_index] && !retired_r |-> written[head_index]);
 
   a_stop_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stop_hit & ~stop_inside) == '0);

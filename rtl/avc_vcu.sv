@@ -150,6 +150,7 @@ module avc_vcu
   logic [MAX_GROUPS-1:0] granted_groups[NUM_ENTRIES];
   logic [VL_W-1:0] release_limit[NUM_ENTRIES];
   logic [NUM_ENTRIES-1:0] released;
+  logic [NUM_ENTRIES-1:0] wrote;
   logic [VL_W-1:0] fault_elem[NUM_ENTRIES];
   logic [CAUSE_W-1:0] fault_cause[NUM_ENTRIES];
   logic [TVAL_W-1:0] fault_tval[NUM_ENTRIES];
@@ -415,6 +416,7 @@ module avc_vcu
       .o_release_done    (release_done),
       .o_release_limit   (release_limit),
       .o_released        (released),
+      .o_wrote           (wrote),
       .o_err_free        (grant_err_free),
       .o_err_range       (grant_err_range),
       .o_err_done        (grant_err_done)
@@ -542,6 +544,7 @@ module avc_vcu
       .i_granted_groups(granted_groups),
       .i_release_limit (release_limit),
       .i_released      (released),
+      .i_wrote         (wrote),
       .o_hold          (irq_hold),
       .o_release_hold  (irq_release_hold),
       .o_point_valid   (irq_point_valid),

@@ -82,6 +82,7 @@ module avc_write_grant
     output logic [NUM_ENTRIES-1:0] o_release_done,
     output logic [VL_W-1:0] o_release_limit[NUM_ENTRIES],
     output logic [NUM_ENTRIES-1:0] o_released,
+    output logic [NUM_ENTRIES-1:0] o_wrote,
 
     // Protocol errors
     output logic o_err_free,
@@ -478,6 +479,16 @@ module avc_write_grant
 
   assign o_rel_valid = rel_valid_r;
   assign o_rel = rel_r;
+
+  // Mark the entries that write in this cycle
+  // A store writes when its release update goes out, and any other entry in
+  // the cycle after a grant. Store data grants change no architectural state.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      o_wrote[e] = store[e] ? (rel_valid_r && (rel_r.tag == vcu_tag_t'(e))) :
+          (granted_last[e] != '0);
+    end
+  end
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
