@@ -1,12 +1,11 @@
 # Formal proofs of the reduced build
 
 FORMAL_DIR := $(BUILD)/formal
-# cover takes about nine minutes and idle_bmc only shows the idle counterexample, so both run only
-# when named
+# cover takes about nine minutes and idle_bmc repeats the idle property to a fixed depth, so both
+# run only when named
 FORMAL_TASKS ?= order drain release grant flags idle
-# The idle proof fails on the interrupt progress rule (formal/README.rst, "Limits"), so its result
-# is reported as a known issue and does not fail the run
-FORMAL_KNOWN ?= idle
+# Tasks whose failure is a listed known issue, reported without failing the run
+FORMAL_KNOWN ?=
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 

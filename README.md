@@ -148,10 +148,10 @@ Each of these has a directed test of its own, listed with the rest in
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
 | Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 3 cycles over 546 and 788 accepts on two seeds | `make test TESTS=tb:irq_latency` |
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 33 at most and 10.5 on average over 866 accepts on seed 2; seed 1 fails on its first request after reset | `make test TESTS=tb:irq_latency` |
-| Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,741 (1.99%) | `make test TESTS=tb:power_idle` |
+| Flops enabled after 32 idle cycles, every request low | at most 5% | 175 of 8,742 (2.00%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
-| Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 1 of 6 proved unbounded after the interrupt rework: drain window (PDR). Store release, grants and flags pass their base case, but the induction step at depth 4 fails on the harness's interrupt lemma, and bounded to depth 12 they pass. Retire order and idle drain were not run | `make formal` |
+| Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: retire order, store release, grants, flags and idle progress by k-induction, drain window by PDR | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +39.4 ps | `make synth` |
 | Area and flops before placement | none | 7,992.2 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
@@ -209,21 +209,15 @@ minutes.
   the block following the interface specification (a decision that
   supersedes a request, an accept after a hold-cycle flush, or a request held
   back for progress). No RTL assertion fires in any test.
-- After an accept, a request behind a memory head that has not written waits
-  until an entry retires or writes, so back-to-back requests behind a load
-  that waits on L2 are accepted only after its first grant (interface
+- The testbench's reference model still meets condition 5b of the interrupt
+  start rule with a write by any entry, where the specification now asks for
+  a write by the oldest entry since the last accept that was not idle. The
+  model then expects requests that the block holds back, and `irq_random_mix`
+  seed 2 fails on this as well, with no RTL assertion firing.
+- After an accept, a request behind a memory head waits until an entry
+  retires or the head itself writes, so back-to-back requests behind a load
+  that waits on L2 are accepted only after its next grant (interface
   specification, "Progress and latency").
-- The store release, grant and flags proofs are not decided since the
-  interrupt rework. The harness's interrupt lemma (`l_irq` in
-  `formal/avc_vcu_formal.sv`) is no longer inductive at depth 4, because a
-  flush no longer cancels a request, and it needs the resolution of the chosen
-  point to become so again. The three properties and the lemma hold to depth
-  12 from reset (`release_bmc`, `grant_bmc`, `flags_bmc`).
-- The retire-order and idle-progress properties were not decided before the
-  rework either: the induction step of the retire-order property fails at
-  depth 4, and the idle-progress property was not decided within 900 s. Both
-  run in every simulation as bound assertions, and neither runs in CI
-  (`formal/README.rst`).
 - Timing margins beyond the clock uncertainty are thin: +39.4 ps before
   placement and +35.2 ps at the slow corner after routing, both on the path
   from `i_disp` to `o_disp_ready`. Unrelated one-line changes have moved the
