@@ -153,8 +153,8 @@ Each of these has a directed test of its own, listed with the rest in
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: retire order, store release, grants, flags and idle progress by k-induction, drain window by PDR | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +39.4 ps | `make synth` |
-| Area and flops before placement | none | 7,992.2 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +25.6 ps | `make synth` |
+| Area and flops before placement | none | 8,093.5 um2, 8,742 flops, 8,567 behind clock gates | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +35.2 ps and +70.2 ps | `make pnr` |
 | Worst setup and hold slack after routing, fast corner (BC) | not negative | +246.8 ps and +27.2 ps | `make pnr` |
 | Router DRC violations and unrouted nets | none | 0 and 0 of 70,251 nets | `make pnr` |
@@ -218,9 +218,10 @@ minutes.
   retires or the head itself writes, so back-to-back requests behind a load
   that waits on L2 are accepted only after its next grant (interface
   specification, "Progress and latency").
-- Timing margins beyond the clock uncertainty are thin: +39.4 ps before
+- Timing margins beyond the clock uncertainty are thin: +25.6 ps before
   placement and +35.2 ps at the slow corner after routing, both on the path
-  from `i_disp` to `o_disp_ready`. Unrelated one-line changes have moved the
+  from `i_disp` to `o_disp_ready`. The routed figure was measured before the
+  change to the interrupt progress rule, and `make pnr` was not run again. Unrelated one-line changes have moved the
   pre-placement slack by up to 60 ps.
 - QEMU raised no access fault for two PMP guards that covered a single
   element inside an access (`vle32.v` at element 5, `vle16ff.v` at element 12),
