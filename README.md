@@ -212,8 +212,10 @@ minutes.
 - The testbench's reference model still meets condition 5b of the interrupt
   start rule with a write by any entry, where the specification now asks for
   a write by the oldest entry since the last accept that was not idle. The
-  model then expects requests that the block holds back, and `irq_random_mix`
-  seed 2 fails on this as well, with no RTL assertion firing.
+  model then expects requests that the block holds back. With the model in
+  this tree `irq_random_mix` seed 2 fails on this as well. Seeds 1 and 3
+  already fail here on the reset rule, and with a model that counts a reset
+  as a retirement they fail on this rule instead. No RTL assertion fires.
 - After an accept, a request behind a memory head waits until an entry
   retires or the head itself writes, so back-to-back requests behind a load
   that waits on L2 are accepted only after its next grant (interface
