@@ -208,10 +208,10 @@ module avc_irq_ctrl
       retired_r <= 1'b1;
       head_wrote_r <= 1'b0;
     end else begin
-      phase_r   <= phase_nxt;
-      armed_r   <= armed_nxt;
-      hold_r    <= phase_nxt != PHASE_IDLE;
-      accept_r  <= phase_nxt == PHASE_ACCEPT;
+      phase_r <= phase_nxt;
+      armed_r <= armed_nxt;
+      hold_r <= phase_nxt != PHASE_IDLE;
+      accept_r <= phase_nxt == PHASE_ACCEPT;
       retired_r <= !(accept_r && !accept_payload_r.idle) && (retired_r || i_retire);
       head_wrote_r <= !(accept_r && !accept_payload_r.idle) && i_valid[head_index] &&
           (head_wrote_r || i_wrote[head_index]);
