@@ -1121,8 +1121,9 @@ granted yet still counts as below S.
      - Nothing
 
 "Since the last accept" in the third and fourth rows means since the last
-accept that was not ``idle``, counts retirements before T, and counts a reset
-as a retirement. The kill follows the rules under "Kills and the drain
+accept that was not ``idle``, counts a reset as a retirement, and counts
+retirements up to and including T. Note that the start rule (5a) counts a
+retirement in T only from T + 1, while the point counts it in T itself. The kill follows the rules under "Kills and the drain
 window", with its broadcast in the cycle after the accept. It names only the
 entries still valid in the accept cycle, so when a flush has already removed
 all of them no broadcast follows. In the accept cycle the block forgets its
