@@ -833,3 +833,41 @@ class mau_errors_test extends mau_directed_test;
     end
   endfunction
 endclass
+
+// Upper half of the address space and the wrap at 2^64
+class mau_upper_addresses_test extends mau_directed_test;
+  `mau_register_test(mau_upper_addresses_test, "mau_upper_addresses")
+
+  virtual task run(mau_env env);
+    mau_op ops[$];
+    logic [VA_W-1:0] upper = 64'h8000_0000_0000_0000;
+    mem_mode_e modes[3] = '{MEM_UNIT, MEM_STRIDED, MEM_INDEXED};
+    int n = 0;
+
+    // Each shape with address bit 63 set
+    foreach (modes[m])
+      for (int e = 0; e < 4; e++)
+        for (int store = 0; store < 2; store++) begin
+          int size = eew_bytes(eew_e'(e));
+          int nf = (e + store) % 2 ? 3 : 1;
+          mau_op op = make(store, modes[m], eew_e'(e), min2(20, (8 / nf) * 32 / size),
+                           upper + page(n * 2) + VA_W'(urange(0, 100) * size), nf, VA_W'(size * nf * 37));
+          op.idx_eew = EEW_32;
+          if (modes[m] == MEM_INDEXED)
+            for (int i = 0; i < op.evl; i++) op.index[i] = VA_W'(urange(0, 1500) * size);
+          ops.push_back(send(env, op));
+          expect_stop(ops[$], ANS_NONE);
+          n++;
+        end
+
+    // Unit-stride and strided accesses that wrap from the last page to page 0
+    for (int store = 0; store < 2; store++) begin
+      ops.push_back(send(env, make(store, MEM_UNIT, EEW_32, 40, -VA_W'(64))));
+      expect_stop(ops[$], ANS_NONE);
+      ops.push_back(send(env, make(store, MEM_STRIDED, EEW_64, 12, VA_W'(8 * 40), 1, -VA_W'(8 * 9))));
+      expect_stop(ops[$], ANS_NONE);
+    end
+    foreach (ops[i]) wait_done(env, ops[i]);
+    $display("cycle %0d: %0d instructions in the upper half and across the wrap done", env.cycle, ops.size());
+  endtask
+endclass

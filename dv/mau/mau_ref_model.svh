@@ -26,15 +26,15 @@ class mau_ref_model;
       logic [VA_W-1:0] start = op.addr(op.vstart, 0);
       logic [VA_W-1:0] stop = op.addr(op.evl - 1, op.nf - 1) + VA_W'(op.eb());
       misaligned_base = op.base % op.eb() != 0;
-      for (logic [VA_W-1:0] block = start >> BLOCK_W; block <= (stop - 1) >> BLOCK_W; block++)
-        add_piece(op, block, start, stop, misaligned_base, 1'b1, -1);
+      for (logic [VA_W-1:0] n = 0; n < blocks_between(start, stop); n++)
+        add_piece(op, (start >> BLOCK_W) + n, start, stop, misaligned_base, 1'b1, -1);
     end else begin
       for (int i = op.vstart; i < op.evl; i++) begin
         logic [VA_W-1:0] start = op.addr(i, 0);
         logic [VA_W-1:0] stop = start + VA_W'(op.nf * op.eb());
         bit misaligned = start % op.eb() != 0;
-        for (logic [VA_W-1:0] block = start >> BLOCK_W; block <= (stop - 1) >> BLOCK_W; block++)
-          add_piece(op, block, start, stop, misaligned, 1'b0, i);
+        for (logic [VA_W-1:0] n = 0; n < blocks_between(start, stop); n++)
+          add_piece(op, (start >> BLOCK_W) + n, start, stop, misaligned, 1'b0, i);
       end
     end
     op.pieces[op.pieces.size()-1].last = 1'b1;
@@ -71,12 +71,19 @@ class mau_ref_model;
       end
   endfunction
 
+  // Blocks touched by [start, stop), modulo 2^64
+  function logic [VA_W-1:0] blocks_between(logic [VA_W-1:0] start, logic [VA_W-1:0] stop);
+    logic [BLOCK_ADDR_W-1:0] first = start >> BLOCK_W;
+    logic [BLOCK_ADDR_W-1:0] last = (stop - 1) >> BLOCK_W;
+    return VA_W'(BLOCK_ADDR_W'(last - first)) + 1;
+  endfunction
+
   // Add the piece of [start, stop) in one block
   function void add_piece(mau_op op, logic [VA_W-1:0] block, logic [VA_W-1:0] start,
                           logic [VA_W-1:0] stop, bit misaligned, bit contiguous, int element);
     mau_piece_t p;
     bit any = 1'b0;
-    p.vblock = block;
+    p.vblock = VA_W'(BLOCK_ADDR_W'(block));
     p.bytes = '0;
     p.misaligned = misaligned;
     p.last = 1'b0;
@@ -86,7 +93,7 @@ class mau_ref_model;
       int field;
       p.elem_of[b] = -1;
       p.field_of[b] = -1;
-      if (a < start || a >= stop) continue;
+      if (a - start >= stop - start) continue;
       if (contiguous) begin
         longint offset = longint'(a - op.base) / op.eb();
         elem = int'(offset / op.nf);
