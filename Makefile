@@ -142,7 +142,7 @@ FILENAME == ARGV[1] && NF {
   for (n = 0; n < f[2] + 0 && (getline text < source) > 0; n++) { }
   close(source)
   if (n < f[2] + 0 || index(text, f[4]) == 0) { print "coverage: exclusion row " FNR " no longer matches " f[1] ":" f[2]; bad++; next }
-  excluded[f[3] ":" f[1] ":" f[2]] = f[5]; exclusions++
+  excluded[f[3] ":" f[1] ":" f[2]] = f[5]; block_exclusions[f[1] ~ /^avc_mau/ ? "avc_mau" : "avc_vcu"]++
   next
 }
 FILENAME ~ /info$$/ && /^SF:/ {
@@ -187,18 +187,27 @@ END {
     printf "coverage: %-22s lines %5.1f%% (%d/%d), branches %5.1f%% (%d/%d)\n", file, \
       file_lines[file] ? 100 * file_line_hit[file] / file_lines[file] : 0, file_line_hit[file], file_lines[file], \
       file_branches[file] ? 100 * file_branch_hit[file] / file_branches[file] : 100, file_branch_hit[file], file_branches[file]
+    block = file ~ /^avc_mau/ ? "avc_mau" : "avc_vcu"
+    block_lines[block] += file_lines[file]; block_line_hit[block] += file_line_hit[file]
+    block_branches[block] += file_branches[file]; block_branch_hit[block] += file_branch_hit[file]
   }
-  if (line_total == 0 || branch_total == 0) { print "coverage: no RTL lines or branches in the data"; exit 1 }
   if (points == 0) { print "coverage: no cover points in the data"; exit 1 }
-  line_pct = 100 * line_hit / line_total
-  branch_pct = 100 * branch_hit / branch_total
-  printf "coverage: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), cover points %d/%d hit, %d exclusions, goal %d%%\n", \
-    line_pct, line_hit, line_total, branch_pct, branch_hit, branch_total, points - missed, points, exclusions, goal
-  exit (line_pct < goal || branch_pct < goal || missed > 0 || absent > 0 || bad > 0)
+  for (b = 1; b <= 2; b++) {
+    block = b == 1 ? "avc_vcu" : "avc_mau"
+    if (block_lines[block] == 0 || block_branches[block] == 0) { print "coverage: no RTL lines or branches of " block " in the data"; low++; continue }
+    line_pct = 100 * block_line_hit[block] / block_lines[block]
+    branch_pct = 100 * block_branch_hit[block] / block_branches[block]
+    printf "coverage: %s lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), %d exclusions, goal %d%%\n", block, \
+      line_pct, block_line_hit[block], block_lines[block], branch_pct, block_branch_hit[block], block_branches[block], \
+      block_exclusions[block], goal
+    if (line_pct < goal || branch_pct < goal) low++
+  }
+  printf "coverage: cover points %d/%d hit\n", points - missed, points
+  exit (low > 0 || missed > 0 || absent > 0 || bad > 0)
 }
 endef
 export COVERAGE_SCORE_AWK
-COVERAGE_FILES = $(filter-out avc_pkg.sv,$(notdir $(shell cat $(RTL_LIST))))
+COVERAGE_FILES = $(filter-out avc_pkg.sv avc_mau_pkg.sv,$(sort $(notdir $(shell cat $(RTL_LIST) $(MAU_RTL_LIST)))))
 COVERAGE_SCORE = awk -v goal=$(COVERAGE_GOAL) -v expected="$(COVERAGE_FILES)" "$$COVERAGE_SCORE_AWK"
 
 mutants:

@@ -15,7 +15,9 @@ package avc_mau_tb_pkg;
   `include "mau_vcu_model.svh"
   `include "mau_vcu_follower.svh"
   `include "mau_test.svh"
+  typedef class mau_coverage;
   `include "mau_env.svh"
+  `include "mau_coverage.svh"
   `include "mau_random_tests.svh"
   `include "mau_directed_tests.svh"
   `include "mau_figure_tests.svh"

@@ -9,6 +9,8 @@ class mau_env;
   mau_mem_model mem;
   mau_vcu_model vcu;
   mau_test test;
+  mau_coverage coverage;
+  mau_probe_t probe;
 
   int cycle;
   event cycle_done;
@@ -40,6 +42,13 @@ class mau_env;
       vcu = new(knobs, sb, model, tlb);
     end
     sb.vcu = vcu;
+
+    // Build the cover points without moving the random state, so every test keeps its stimulus
+    begin
+      string state = process::self().get_randstate();
+      coverage = new();
+      process::self().set_randstate(state);
+    end
     trace = $test$plusargs("TRACE");
     apply_knobs();
     test.configure(this);
@@ -228,6 +237,7 @@ class mau_env;
   function void observe(mau_in_t in, mau_out_t out);
     bit activity = 1'b0;
     if (trace) print(in, out);
+    coverage.sample(this, in, out, probe);
     if (in.rst_n !== 1'b1) begin
       if (reset_done && !in_reset) begin
         sb.resets++;

@@ -37,6 +37,16 @@ typedef struct packed {
   logic [MAU_ERR_W-1:0] err_status;
 } mau_out_t;
 
+// Internal events that the ports cannot show, set by the bench each cycle
+typedef struct packed {
+  logic records_full;
+  logic slots_full;
+  logic queue_full;
+  logic queue_busy;
+  logic slot_reuse;
+  logic slot_reuse_done;
+} mau_probe_t;
+
 // One memory access of the walk, as the reference model expects it
 typedef struct {
   logic [VA_W-1:0] vblock;

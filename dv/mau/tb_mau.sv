@@ -77,6 +77,7 @@ module tb_mau;
     // Drive after the edge, let the outputs settle, answer the memory port, sample before the next edge
     forever begin
       @(negedge clk);
+      env.probe = probe;
       env.observe(in_bus, out_bus);
       if (done || env.stop) break;
       @(posedge clk);
@@ -88,4 +89,16 @@ module tb_mau;
     void'(env.finish());
     $finish;
   end
+
+  // Cover events inside the design
+  // Full queues and lookup slot reuse show at no port, so the cover points read them here. The
+  // assignments stay below the test process, so they leave the random seed of that process as it was.
+  mau_probe_t probe;
+
+  assign probe.records_full = !dut.free_valid;
+  assign probe.slots_full = &dut.u_xlate.valid_r;
+  assign probe.queue_full = &dut.entry_valid;
+  assign probe.queue_busy = |dut.entry_valid;
+  assign probe.slot_reuse = dut.u_xlate.use_slot && dut.u_xlate.hit;
+  assign probe.slot_reuse_done = dut.u_xlate.done_r[dut.u_xlate.hit_id];
 endmodule
