@@ -246,8 +246,9 @@ ICG_STUB = "(* blackbox *)\nmodule ICGx1_ASAP7_75t_R (input CLK, input ENA, inpu
 
 def prove(row, root, folder):
     module = Path(row["file"]).stem
+    packages = ("avc_pkg.sv", "avc_mau_pkg.sv") if module.startswith("avc_mau") else ("avc_pkg.sv",)
     sources = lambda tree: " ".join(str(tree / "rtl" / name) for name in
-                                    ("avc_pkg.sv", "avc_clock_gate.sv", Path(row["file"]).name))
+                                    packages + ("avc_clock_gate.sv", Path(row["file"]).name))
     (folder / "icg_stub.v").write_text(ICG_STUB)
     steps = []
     for name, tree in (("gold", root), ("gate", folder)):
