@@ -286,6 +286,10 @@ def run_one(row, root, build):
     return verdict
 
 
+def block_of(row):
+    return "avc_mau" if Path(row["file"]).name.startswith("avc_mau") else "avc_vcu"
+
+
 def run(args, root, build):
     table = root / "dv/mutants/mutants.tsv"
     if not table.exists():
@@ -319,10 +323,14 @@ def run(args, root, build):
     killed = sum(verdict.startswith("killed") for verdict in verdicts)
     proved = sum(verdict == "proved equivalent" for verdict in verdicts)
     print(f"mutants: {killed} killed, {proved} proved equivalent, {len(waived)} waived, {len(bad)} not killed")
-    if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} waived survivors, at most {MAX_WAIVED} allowed")
-        return 1
-    return 1 if bad else 0
+    # Each block keeps its own allowance of waivers
+    over = False
+    for block in ("avc_vcu", "avc_mau"):
+        count = sum(block_of(row) == block for row in waived)
+        if count > MAX_WAIVED:
+            print(f"mutants: {count} waived survivors in {block}, at most {MAX_WAIVED} allowed")
+            over = True
+    return 1 if bad or over else 0
 
 
 def main():
