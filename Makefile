@@ -105,7 +105,7 @@ elab: $(CELL_STUBS)
 test:
 	TEST_OUT=$(BUILD)/test dv/run_tests.sh $(TESTS)
 
-# Build each bench in Verilator, run the list, then merge and score the RTL
+# Build each bench in Verilator, run the list, then merge and score the RTL of each block
 coverage: SIM_BUILD = $(COV_BUILD)
 coverage: SIM_RUN = $(COV_RUN)
 coverage: SIM_FAIL_RE = $(COV_FAIL_RE)

@@ -246,12 +246,15 @@ the logged vstart, vl, fflags and vxsat.
 Coverage
 --------
 
-``make coverage`` builds both benches in Verilator with line and user
+``make coverage`` builds every bench in Verilator with line and user
 coverage, runs every row of ``dv/tests.list`` on the same seeds as ``make
 test``, merges the data and scores the RTL. Only the files of
-``rtl/avc_vcu.f`` count, so testbench code never adds to the figures. The
-target fails when a test fails, when fewer than 90% of the RTL lines or of the
-RTL branches are hit, or when any cover point below is never hit. A branch is
+``rtl/avc_vcu.f`` and ``rtl/avc_mau.f`` count, without their packages, so
+testbench code never adds to the figures. The VCU and the MAU are scored
+apart, and the clock-gate wrapper counts with the VCU. The target fails when a
+test fails, when fewer than 90% of the lines or of the branches of either
+block are hit, or when any cover point below is never hit. It prints every
+missed cover point by name. A branch is
 one arm of an ``if`` or of a ``?:``. Lines and branches count once per source
 line, however many instances of the module there are. You can find the sources
 annotated with their counts in ``build/coverage/annotated``. The README gives
@@ -346,3 +349,73 @@ No trap or trim is decided in the hold and accept cycles of an interrupt, so
 an accept never shares a cycle with a decision. The pair is covered by a
 request pending in the decision cycle. Dispatch is held from the first hold
 cycle to the accept cycle, so an accept never meets a dispatch.
+
+
+Memory address unit cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The MAU bench samples its covergroups (``dv/mau/mau_coverage.svh``) every
+cycle, before its models take the cycle in. Shapes, faults, answer order,
+cutoffs and error bits come from the ports and the bench's own instructions.
+Full records, full lookup slots, the piece queue's occupancy and a piece that
+joins a slot of its own instruction show at no port, so ``tb_mau`` reads them
+inside the design by hierarchical reference. ``tb_sys`` samples the same
+covergroups without those internal events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - Shape
+     - Unit-stride, strided, indexed and fault-only-first accesses, by EEW 8,
+       16, 32 and 64, with and without segments (32 bins)
+   * - Whole-register and mask accesses
+     - Whole-register accesses by EEW, and mask loads and stores
+   * - Mask
+     - Masked and unmasked for each of the four modes above, and the index
+       EEW of indexed accesses
+   * - Fault by piece kind
+     - A contiguous, an element and a segment piece, each with the lowest
+       fault a page fault, an access fault or a misaligned element
+   * - Segment across two pages
+     - The lowest faulting segment spans two pages, and its first page faults,
+       or only its second
+   * - Lookup slot
+     - A piece joins a slot of its own instruction whose answer is pending,
+       and one whose answer is in
+   * - TLB answer order
+     - An answer for the oldest owed request, and one that passes an older
+       owed request
+   * - Cutoff with pieces queued
+     - A trap, a trim, an interrupt accept and a kill broadcast, each while
+       the piece queue holds a piece
+   * - Store release
+     - A store whose next piece waits for its release limit, alone and with a
+       younger load that still owes an access
+   * - Full
+     - All records, all lookup slots and the whole piece queue in use
+   * - Error bits
+     - Each of the four sticky error bits as it rises
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+``rtl/`` under ``build/mutants/`` and runs the row's tests on it. A row is
+killed when one of its tests fails, including by the cycle watchdog. A build
+error, a crash or a wall-clock time-out kills nothing. You can run single rows
+with ``make mutants MUTANT_FLAGS="m47 m55"``. Each block may waive at most two
+survivors, each with its reason in the row.
+
+The memory address unit's 24 rows were drawn with ``mutate.py draw`` before
+any run: 21 lines across the MAU files and 3 more from the operand unit, which
+the first draw missed. Two rows left the table because they do not build. Of
+the 22 that remain, 19 are killed. Six of these survived the test first named
+for them and are killed by another test of the MAU benches. One of them is
+``mau_upper_addresses``, written for ``m57`` from the address rule of the
+specification. The reset values of ``m55`` (lookup translation) and
+``m67`` (operand unit) are never read, so both rows are waived. ``m47`` (the
+walk's reset value of ``gen_first_r``) survives every test of ``tb_mau``,
+``tb_mau_walk`` and ``tb_mau_report``. It looks unobservable, but no
+equivalence proof was run, so it stays open and ``make mutants`` fails on it.

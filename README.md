@@ -58,7 +58,7 @@ It runs, in order:
 | `make elab` | The synthesis tool's elaboration check, which refuses latches, combinational loops and undriven or multiply driven nets |
 | `make replay` | Bare-metal RVV programs under QEMU, replayed into the block |
 | `make test` | Every test in `dv/tests.list` under the simulator, each from a random start state of the design |
-| `make coverage` | The same tests in Verilator: RTL line and branch coverage against 90%, and every cover point of the test plan |
+| `make coverage` | The same tests in Verilator: RTL line and branch coverage of each block against 90%, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs on the reduced build (4 entries, 8 elements) |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of `rtl/` under `build/` |
 
@@ -149,6 +149,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Memory address unit mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 2 waived, 1 survivor (`m47`) | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +18.8 ps | `make synth` |
 | Area and flops before placement | none | 7,774.5 um2, 8,738 flops, 8,567 behind clock gates | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +43.8 ps and +68.7 ps | `make pnr` |
@@ -177,6 +178,16 @@ the gate-level run of `random_mix`.
   that they agree.
 
 ## Known issues
+
+- Memory address unit mutant `m47`, the walk's reset value of `gen_first_r`,
+  survives every test of the MAU benches, so `make mutants` fails. The value
+  appears to be read only in one cycle while the walk is idle, but no
+  equivalence proof was run.
+- `mau_m2_kill_owed_lookup` passes only while the random stream of its seeds
+  makes a retire record and a kill of one tag meet in one cycle. Any change to
+  the order in which the MAU bench draws random numbers can make it fail. The
+  cover points keep that order by saving the random state around their
+  construction.
 
 - An interrupt request waits while a trap or trim event is outstanding. When
   the trapping load sits behind a long arithmetic instruction, the accept can
