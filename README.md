@@ -183,6 +183,11 @@ the gate-level run of `random_mix`.
   survives every test of the MAU benches, so `make mutants` fails. The value
   appears to be read only in one cycle while the walk is idle, but no
   equivalence proof was run.
+- `tb_sys sys_reset_midtraffic` seed 1 fails since the latest walk and
+  records changes were merged: after its fourth reset nothing is in flight,
+  no instruction is dispatched any more, and the run ends at its 60,000-cycle
+  limit. It fails the same way with the MAU bench as it was before the cover
+  points were added. Seed 2 and the other system tests pass.
 - `mau_m2_kill_owed_lookup` passes only while the random stream of its seeds
   makes a retire record and a kill of one tag meet in one cycle. Any change to
   the order in which the MAU bench draws random numbers can make it fail. The
