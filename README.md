@@ -147,6 +147,8 @@ Each of these has a directed test of its own, listed with the rest in
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 171 of 8,738 (1.96%), counts that match the netlist | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
+| Memory address unit RTL line and branch coverage over its benches | 90% | 99.8% of 947 lines and 97.0% of 266 branches, no exclusions | `make coverage TESTS="tb_mau tb_mau_walk tb_mau_report"` |
+| Memory address unit cover points of the test plan | all hit | 105 of 105 | `make coverage TESTS="tb_mau tb_mau_walk tb_mau_report"` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Memory address unit mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 2 waived, 1 survivor (`m47`) | `make mutants` |
@@ -167,6 +169,10 @@ the gate-level run of `random_mix`.
 
 ## What was not run
 
+- Since the memory address unit joined the coverage target, `make coverage`
+  has not been run over the whole test list. The MAU figures above come from
+  its own three benches, without `tb_sys`, and the VCU figures are from an
+  earlier run of the whole list.
 - No DRC or LVS deck beyond the router's own checks was run, because the
   ASAP7 platform has no sign-off deck. The layout's GDS is merged by the flow
   but not checked by KLayout.
