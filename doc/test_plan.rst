@@ -172,9 +172,10 @@ cycle on. Every test also has a cycle watchdog.
        with the fault at element 0, at a later element and below masked-off
        elements
    * - Shapes
-     - ``mau_modes``, ``mau_stride``, ``mau_vstart``
+     - ``mau_modes``, ``mau_stride``, ``mau_vstart``, ``mau_upper_addresses``
      - Every memory mode and EEW with and without segments and masks,
-       negative and zero strides, vstart above 0 and at or above evl
+       negative and zero strides, vstart above 0 and at or above evl,
+       addresses with bit 63 set and accesses that wrap at 2^64
    * - Ordering and queues
      - ``mau_store_release``, ``mau_full_queues``
      - A store waiting for its release with a younger load behind it, and full
