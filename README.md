@@ -147,8 +147,8 @@ Each of these has a directed test of its own, listed with the rest in
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 171 of 8,738 (1.96%), counts that match the netlist | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,178 lines and of 250 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 | `make coverage` |
-| Memory address unit RTL line and branch coverage over its benches | 90% | 99.8% of 947 lines and 97.0% of 266 branches, no exclusions | `make coverage TESTS="tb_mau tb_mau_walk tb_mau_report"` |
-| Memory address unit cover points of the test plan | all hit | 105 of 105 | `make coverage TESTS="tb_mau tb_mau_walk tb_mau_report"` |
+| Memory address unit RTL line and branch coverage over its benches and `tb_sys` | 90% | 99.8% of 947 lines and 97.0% of 266 branches, no exclusions, the same without `tb_sys` | `make coverage TESTS="tb_mau tb_mau_walk tb_mau_report tb_sys"` |
+| Memory address unit cover points of the test plan | all hit | 105 of 105 | `make coverage TESTS="tb_mau tb_mau_walk tb_mau_report tb_sys"` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 4 of 6 proved unbounded: drain window (PDR), store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4); retire order and idle drain not decided | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Memory address unit mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 2 waived, 1 survivor (`m47`) | `make mutants` |
@@ -171,8 +171,8 @@ the gate-level run of `random_mix`.
 
 - Since the memory address unit joined the coverage target, `make coverage`
   has not been run over the whole test list. The MAU figures above come from
-  its own three benches, without `tb_sys`, and the VCU figures are from an
-  earlier run of the whole list.
+  its own three benches and `tb_sys`, without the VCU's own bench, and the VCU
+  figures are from an earlier run of the whole list.
 - No DRC or LVS deck beyond the router's own checks was run, because the
   ASAP7 platform has no sign-off deck. The layout's GDS is merged by the flow
   but not checked by KLayout.
@@ -193,7 +193,8 @@ the gate-level run of `random_mix`.
   records changes were merged: after its fourth reset nothing is in flight,
   no instruction is dispatched any more, and the run ends at its 60,000-cycle
   limit. It fails the same way with the MAU bench as it was before the cover
-  points were added. Seed 2 and the other system tests pass.
+  points were added. Seed 2 and the other system tests pass, and seed 1 passes
+  in the Verilator coverage run.
 - `mau_m2_kill_owed_lookup` passes only while the random stream of its seeds
   makes a retire record and a kill of one tag meet in one cycle. Any change to
   the order in which the MAU bench draws random numbers can make it fail. The
