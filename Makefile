@@ -106,6 +106,8 @@ test:
 	TEST_OUT=$(BUILD)/test dv/run_tests.sh $(TESTS)
 
 # Build each bench in Verilator, run the list, then merge and score the RTL of each block
+# tb_sys adds no MAU line, branch or cover point beyond the MAU benches, but it stays in the
+# run because what it adds to the VCU's figures over tb has not been measured apart.
 coverage: SIM_BUILD = $(COV_BUILD)
 coverage: SIM_RUN = $(COV_RUN)
 coverage: SIM_FAIL_RE = $(COV_FAIL_RE)
