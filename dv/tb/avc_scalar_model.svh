@@ -760,5 +760,8 @@ class avc_scalar_model;
       end
     query_on = 1'b0;
     query_presented = 0;
+
+    // Drop the wait of a resumed copy, because the reset removed its stopped point unretired
+    foreach (stream[i]) stream[i].resume_after = null;
   endfunction
 endclass
