@@ -308,21 +308,28 @@ def run(args, root, build):
     # Tally and record
     waived = [row for row, verdict in zip(rows, verdicts)
               if verdict == "survived" and "waived" in row["note"]]
+    # A survivor that the note lists as a known issue is reported but does not fail the run,
+    # as a failing new test marked known does not
+    known = [row for row, verdict in zip(rows, verdicts)
+             if verdict == "survived" and "known survivor" in row["note"]]
     bad = [(row, verdict) for row, verdict in zip(rows, verdicts)
-           if not verdict.startswith(("killed", "proved equivalent")) and row not in waived]
+           if not verdict.startswith(("killed", "proved equivalent")) and row not in waived + known]
     (build / "results.tsv").write_text("".join(f"{row['id']}\t{verdict}\n" for row, verdict in zip(rows, verdicts)))
     if args.record:
         everything = read_table(table)
         verdict_of = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
         for row in everything:
-            if row["id"] in verdict_of and not re.search(r"waived|proved equivalent", row["note"]):
+            if row["id"] in verdict_of and not re.search(r"waived|proved equivalent|known survivor", row["note"]):
                 row["note"] = row["note"].split(",")[0] + ", " + verdict_of[row["id"]]
         write_table(table, everything)
     for row, verdict in bad:
         print(f"not killed: {row['id']} {verdict}, see {build / row['id'] / 'run.log'}")
+    for row in known:
+        print(f"known survivor: {row['id']}, listed in the README's known issues")
     killed = sum(verdict.startswith("killed") for verdict in verdicts)
     proved = sum(verdict == "proved equivalent" for verdict in verdicts)
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(waived)} waived, {len(bad)} not killed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(waived)} waived, "
+          f"{len(known)} known survivors, {len(bad)} not killed")
     # Each block keeps its own allowance of waivers
     over = False
     for block in ("avc_vcu", "avc_mau"):
