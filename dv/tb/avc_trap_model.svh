@@ -96,6 +96,9 @@ class avc_trap_entry extends avc_entry;
   int cpl_cycle[MAX_GROUPS];
   int grant_cycle[MAX_GROUPS];
 
+  // Last release update on o_rel
+  int rel_cycle = -NEVER;
+
   function new(dispatch_t d, vcu_tag_t tag, int seq, int cycle);
     super.new(d, tag, seq, cycle);
     stop = evl;
@@ -429,6 +432,7 @@ class avc_trap_model extends avc_ref_model;
   int irq_wait_event;
   int irq_wait_progress;
   int irq_last_accept;
+  int irq_last_point;
   bit irq_retired_since;
   bit irq_no_release[int];
 
@@ -496,6 +500,7 @@ class avc_trap_model extends avc_ref_model;
     irq_no_release.delete();
     irq_wait_since = NEVER;
     irq_last_accept = -NEVER;
+    irq_last_point = -NEVER;
 
     // Reset counts as a retirement, so the first request after it has progress
     irq_retired_since = 1'b1;
@@ -861,6 +866,7 @@ class avc_trap_model extends avc_ref_model;
     end
     e.rel_any = 1'b1;
     e.rel_limit = limit;
+    e.rel_cycle = cycle;
     e.rel_ready_since = NEVER;
     if (limit >= e.stop && e.rel_done_cycle == NEVER) e.rel_done_cycle = cycle;
   endfunction
@@ -1408,11 +1414,13 @@ class avc_trap_model extends avc_ref_model;
                         r.expected.stag, r.expected.after, r.expected.idle, r.expected.vstart, r.describe()));
   endfunction
 
-  // Written in an earlier cycle: a grant before this one, or a store release up to this one
-  function bit written_before(avc_trap_entry e, int cycle);
+  // Written after the last accept that was not idle, up to this cycle: a store by a release update in
+  // that span, anything else in the cycle after a grant
+  function bit written_since_point(avc_trap_entry e, int cycle);
     if (e.resolved_cycle > cycle) return 1'b0;
-    if (e.is_store) return e.rel_any && e.rel_limit > e.vstart;
-    for (int k = 0; k < MAX_GROUPS; k++) if (e.granted[k] && e.grant_cycle[k] < cycle) return 1'b1;
+    if (e.is_store) return e.rel_cycle > irq_last_point && e.rel_cycle <= cycle;
+    for (int k = 0; k < MAX_GROUPS; k++)
+      if (e.granted[k] && e.grant_cycle[k] >= irq_last_point && e.grant_cycle[k] < cycle) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1422,7 +1430,7 @@ class avc_trap_model extends avc_ref_model;
 
     // A retirement in this cycle is not counted yet; it sets the flag for the next one
     if (irq_retired_since) return 1'b1;
-    foreach (table_q[i]) if (written_before(at(i), cycle)) return 1'b1;
+    if (table_q.size() > 0 && written_since_point(at(0), cycle)) return 1'b1;
     if (table_q.size() > 0) return table_q[0].resolved_cycle <= cycle && !table_q[0].is_mem;
     return empty_only || !dispatched;
   endfunction
@@ -1504,7 +1512,6 @@ class avc_trap_model extends avc_ref_model;
     irq_live.waited_event = irq_wait_event;
     irq_live.waited_progress = irq_wait_progress;
     irq_live.after_accept = irq_wait_since - irq_last_accept;
-    irq_live.retired_before = irq_retired_since;
     for (int c = cycle + 1; c <= cycle + 3; c++) irq_hold[c] = 1'b1;
     for (int c = cycle + 1; c <= cycle + 4; c++) irq_no_release[c] = 1'b1;
   endfunction
@@ -1513,6 +1520,9 @@ class avc_trap_model extends avc_ref_model;
   function void choose_point(avc_irq_rec r);
     avc_trap_entry written = null;
     r.expected = '0;
+
+    // Called after the retirement of T, which the point counts
+    r.retired_before = irq_retired_since;
     for (int i = table_q.size() - 1; i >= 0 && written == null; i--) if (has_written(at(i), r.start + 1)) written = at(i);
     if (written != null) begin
       r.point = written;
@@ -1613,7 +1623,10 @@ class avc_trap_model extends avc_ref_model;
       irq_live = null;
       irq_wait_since = NEVER;
       irq_last_accept = cycle;
-      if (r.point_case != IRQ_IDLE) irq_retired_since = 1'b0;
+      if (r.point_case != IRQ_IDLE) begin
+        irq_retired_since = 1'b0;
+        irq_last_point = cycle;
+      end
     end else if (!pending && irq_live == null) begin
       irq_wait_since = NEVER;
     end
