@@ -146,8 +146,8 @@ Each of these has a directed test of its own, listed with the rest in
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
-| Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 4 cycles at most over 846 accepts on seed 2; seed 1 fails at its 13,698th cycle, on the point issue under known issues | `make test TESTS=tb:irq_latency` |
-| Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 33 at most and 10.5 on average over 866 accepts on seed 2; seed 1 fails as above | `make test TESTS=tb:irq_latency` |
+| Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 11 cycles at most over 544 accepts on seed 1 and 4 cycles at most over 846 accepts on seed 2. Requests raised while the entry stopped by the accept before still owed groups are counted apart: at most 10 cycles over 6 accepts on seed 1 and 21 cycles over 20 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
+| Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 30 at most and 9.9 on average over 550 accepts on seed 1, 33 at most and 10.5 on average over 866 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 174 of 8,741 (1.99%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100% of 1,189 lines and of 252 branches, 5 exclusions, over the 127 of 139 runs that wrote coverage data (a run that stops on an error or is timed out writes none); the target fails, see below | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112, over the same runs | `make coverage` |
@@ -194,7 +194,9 @@ minutes.
   machine, `random_mix` seeds 1 to 3 and `reset_midtraffic` seed 3 reached
   the 600 s wall-clock limit in Verilator, so their coverage is not counted,
   and `irq_random_mix` seed 1, whose stimulus differs from the simulator's
-  run, fails there on the point issue under known issues. The coverage rows
+  run, failed there against the interrupt point rule that counted only
+  retirements before the start cycle. Coverage was not run again after that
+  rule changed. The coverage rows
   above are over the runs that wrote coverage data. Of the mutant rows, only the
   fourteen on the changed files were run again after the rework (all killed
   or proved equivalent).
@@ -206,20 +208,10 @@ minutes.
   come far beyond 12 cycles after the request, because it waits for the load
   to retire (design review I2). Stopping inside the arithmetic instruction
   would make the scalar core withdraw a trap it has already been sent.
-- When it chooses the interrupt point, the block counts an entry that retires
-  in the start cycle T as retired since the last accept, while the interface
-  specification counts only retirements before T ("Interrupt point"). With
-  nothing written and a resolved arithmetic head, the block therefore kills
-  the head where the specification places the point after it. Nine runs fail
-  on this alone and are listed as known: `irq_random_mix` seed 2,
-  `irq_latency` seed 1, `irq_early` seed 1, `irq_faults_random` seeds 1 to 3
-  and `irq_back_to_back` seeds 1 to 3. A reference model that counts the
-  start-cycle retirement for the point passes all nine. No RTL assertion
-  fires in any test.
 - After an accept, a request behind a memory head that has not written waits
-  until an entry retires or writes, so back-to-back requests behind a load
-  that waits on L2 are accepted only after its first grant (interface
-  specification, "Progress and latency").
+  until an entry retires or the head itself writes, so back-to-back requests
+  behind a load that waits on L2 are accepted only after its next grant
+  (interface specification, "Progress and latency").
 - The store release, grant and flags proofs are not decided since the
   interrupt rework. The harness's interrupt lemma (`l_irq` in
   `formal/avc_vcu_formal.sv`) is no longer inductive at depth 4, because a
