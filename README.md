@@ -141,7 +141,7 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests | all pass | 130 of 139, the 9 failures listed under known issues | `make test` |
+| Tests | all pass | 240 of 243. The two known failures of the memory address unit are listed under known issues, and `tb_sys sys_reset_midtraffic` seed 1 stops on the cycle watchdog with nothing in flight after its fourth reset | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
