@@ -239,7 +239,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Kill broadcast to the last report or access of the killed tag | by 2 cycles | no report or access in or after the broadcast cycle | `make test TESTS=tb_mau:mau_fig_kill_cutoff` |
 | RTL line and branch coverage | 90% | 99.8% of 947 lines and 97.0% of 266 branches, no exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 105 of 105 | `make coverage` |
-| Formal checks on the reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved | 7 of 7 pass as bounded checks, none unbounded: reports once (depth 9), reports complete up to the lowest fault, report cutoff, access order and kill cutoff (depth 12), access limits (depth 10), a step every 8 cycles (depth 16) | `make formal-mau` |
+| Formal checks on the reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved | 7 of 7 pass as bounded checks, none unbounded: reports once (depth 9), reports complete up to the lowest fault, report cutoff, access order and kill cutoff (depth 12), access limits (depth 10), a step every 8 cycles (depth 16); about 3 minutes, and the VCU's six proofs about 2.5 more | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 2 waived, 1 survivor (`m47`, a known issue) | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +16.7 ps | `make synth` |
 | Area, cells and flops before placement | none | 5,202.5 um2, 33,374 cells, 8,095 flops | `make synth` |
@@ -329,8 +329,7 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   reach the first few accesses. They leave out masked and indexed
   instructions, and no finish time of an instruction is proved, only a step
   every 8 cycles. A 20-cycle finish bound was disproved by a legal long
-  strided segment load (`formal/README.rst`). The MAU checks took 6 to 10
-  minutes, past the 5 minutes aimed at.
+  strided segment load (`formal/README.rst`).
 - MAU mutant `m47` (the walk's reset value of `gen_first_r`) survives every
   test. The value looks unobservable, because it is read only while the walk
   is idle in the first cycle after reset, which rewrites it, but the
