@@ -212,7 +212,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 30 at most and 9.9 on average over 550 accepts on seed 1, 33 at most and 10.5 on average over 866 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
 | Interrupt accept with flushes every cycle, every second and every third cycle | 3 cycles after the start, as specified | 3 cycles | `make test TESTS=tb:irq_flush_storm` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 175 of 8,742 (2.00%) | `make test TESTS=tb:power_idle` |
-| RTL line and branch coverage over every test | 90% | 100.0% of 1,195 lines and 99.2% of 256 branches. In that run 3 of the 5 exclusion rows matched; the other two had moved with their lines, which were then corrected | `make coverage` |
+| RTL line and branch coverage over every test | 90% | 100.0% of 1,195 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 (217 of 217 with the MAU's) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
