@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -244,16 +245,18 @@ def apply(row, root, folder):
 ICG_STUB = "(* blackbox *)\nmodule ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK);\nendmodule\n"
 
 
+def rtl_sources(row, tree):
+    packages = ("avc_pkg.sv", "avc_mau_pkg.sv") if Path(row["file"]).name.startswith("avc_mau") else ("avc_pkg.sv",)
+    return " ".join(str(tree / "rtl" / name) for name in packages + ("avc_clock_gate.sv", Path(row["file"]).name))
+
+
 def prove(row, root, folder):
     module = Path(row["file"]).stem
-    packages = ("avc_pkg.sv", "avc_mau_pkg.sv") if module.startswith("avc_mau") else ("avc_pkg.sv",)
-    sources = lambda tree: " ".join(str(tree / "rtl" / name) for name in
-                                    packages + ("avc_clock_gate.sv", Path(row["file"]).name))
     (folder / "icg_stub.v").write_text(ICG_STUB)
     steps = []
     for name, tree in (("gold", root), ("gate", folder)):
         steps += [f"read_verilog -lib {folder / 'icg_stub.v'}",
-                  f"read_slang --top {module} {sources(tree)}", f"hierarchy -top {module}",
+                  f"read_slang --top {module} {rtl_sources(row, tree)}", f"hierarchy -top {module}",
                   "proc", "memory", "flatten", "opt_clean", f"rename {module} {name}", f"design -stash {name}"]
     steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
               "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
@@ -263,12 +266,83 @@ def prove(row, root, folder):
     return "proved equivalent" if result.returncode == 0 else "proof failed"
 
 
+# Prove a reset-value mutant equal from reset with a miter of both copies
+# Both copies start from one shared state with reset low and then see the same
+# inputs, with the scan enable low as in function mode. Besides every output,
+# the miter asserts that the copies hold equal registers, and that the mutated
+# register differs only in the cycle after a reset, so that k-induction closes
+# without a search for invariants. Any status but a pass is a failed proof.
+PROOF_DEPTH = 3
+PROOF_TIMEOUT = 1800
+
+
+def miter_top(ports, outputs, register):
+    inputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "input"]
+    states = [name for name in ports if name.startswith("cmp_") and name[4:] not in outputs + [register]]
+    escape = lambda name: name if re.fullmatch(r"\w+", name) else f"\\{name} "
+    links = ([f".{name}({name})" for name, _ in inputs]
+             + [f".cmp_{name}(outputs_equal[{index}])" for index, name in enumerate(outputs)]
+             + [f".{escape(name)}(state_equal[{index}])" for index, name in enumerate(states)]
+             + [f".cmp_{register}(mutated_equal)"])
+    scan = ["    assume (!in_i_test_en);"] if "in_i_test_en" in ports else []
+    return "\n".join(
+        ["module miter_top ("] + [",\n".join(f"    input [{width - 1}:0] {name}" for name, width in inputs)]
+        + [");", "  reg first = 1'b1;", "  reg after_reset = 1'b1;", "",
+           "  always @(posedge in_i_clk) begin", "    first <= 1'b0;", "    after_reset <= !in_i_rst_n;", "  end", "",
+           f"  wire [{len(outputs) - 1}:0] outputs_equal;", f"  wire [{len(states) - 1}:0] state_equal;",
+           "  wire mutated_equal;", "", "  miter pair (", "      " + ",\n      ".join(links), "  );", "",
+           "  always @* begin"] + scan
+        + ["    if (first) assume (!in_i_rst_n && &state_equal && mutated_equal);",
+           "    assert (&outputs_equal);", "    assert (&state_equal);",
+           "    if (!after_reset) assert (mutated_equal);", "  end", "endmodule", ""])
+
+
+def prove_from_reset(row, root, folder):
+    module = Path(row["file"]).stem
+    register = re.match(r"\w+", row["old"]).group()
+    steps = []
+    for name, tree in (("gold", root), ("gate", folder)):
+        steps += [f"read_verilog -sv {root / 'formal/asap7_icg_model.sv'}",
+                  f"read_slang -D SYNTHESIS --no-implicit-memories --unroll-limit=100000 --top {module} "
+                  f"{rtl_sources(row, tree)}", f"prep -flatten -top {module}", "formalff -declockgate", "opt_clean",
+                  f"rename {module} {name}", f"design -stash {name}"]
+    steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              f"tee -q -o {folder / 'outputs.txt'} select -list gold/o:*", "expose -dff gold gate",
+              "miter -equiv -flatten -make_outcmp gold gate miter", "hierarchy -top miter",
+              f"write_rtlil {folder / 'miter.il'}", f"write_json {folder / 'miter.json'}"]
+    environment = dict(os.environ, TMPDIR="/tmp")
+    with open(folder / "run.log", "w") as log:
+        print(f"prove: building the miter of {module} around {register}", file=log, flush=True)
+        result = subprocess.run(["yosys", "-q", "-p", "; ".join(steps)], stdout=log, stderr=subprocess.STDOUT,
+                                env=environment)
+        if result.returncode != 0:
+            return "proof failed"
+        ports = json.loads((folder / "miter.json").read_text())["modules"]["miter"]["ports"]
+        outputs = [line.split("/", 1)[1] for line in (folder / "outputs.txt").read_text().split()]
+        if row["operator"] != "swap_reset_value" or f"cmp_{register}" not in ports or not outputs:
+            print(f"prove: not a reset value, or no register {register} or no outputs in the miter", file=log)
+            return "proof failed"
+        (folder / "miter_top.sv").write_text(miter_top(ports, outputs, register))
+        (folder / "miter.sby").write_text(
+            f"[options]\nmode prove\ndepth {PROOF_DEPTH}\ntimeout {PROOF_TIMEOUT}\n\n"
+            "[engines]\nsmtbmc bitwuzla\n\n[script]\nread_rtlil miter.il\n"
+            "read_verilog -sv -formal miter_top.sv\nprep -top miter_top\n\n"
+            f"[files]\n{folder / 'miter.il'}\n{folder / 'miter_top.sv'}\n")
+        try:
+            subprocess.run(["sby", "-f", str(folder / "miter.sby")], stdout=log, stderr=subprocess.STDOUT,
+                           env=environment, timeout=PROOF_TIMEOUT + 300)
+        except subprocess.TimeoutExpired:
+            return "proof failed"
+    status = folder / "miter/status"
+    return "proved equivalent" if status.exists() and status.read_text().split()[:1] == ["PASS"] else "proof failed"
+
+
 def run_one(row, root, build):
     folder = build / row["id"]
     start = time.time()
     verdict = apply(row, root, folder)
     if not verdict and "proved equivalent" in row["note"]:
-        verdict = prove(row, root, folder)
+        verdict = (prove_from_reset if "proved equivalent from reset" in row["note"] else prove)(row, root, folder)
     elif not verdict:
         env = dict(os.environ, ROOT=str(folder), TEST_OUT=str(folder / "test"), JOBS="1", STOP_ON_FAIL="1")
         subprocess.run([str(folder / "dv/run_tests.sh")] + row["test"].split(","), env=env,
@@ -308,28 +382,22 @@ def run(args, root, build):
     # Tally and record
     waived = [row for row, verdict in zip(rows, verdicts)
               if verdict == "survived" and "waived" in row["note"]]
-    # A survivor that the note lists as a known issue is reported but does not fail the run,
-    # as a failing new test marked known does not
-    known = [row for row, verdict in zip(rows, verdicts)
-             if verdict == "survived" and "known survivor" in row["note"]]
     bad = [(row, verdict) for row, verdict in zip(rows, verdicts)
-           if not verdict.startswith(("killed", "proved equivalent")) and row not in waived + known]
+           if not verdict.startswith(("killed", "proved equivalent")) and row not in waived]
     (build / "results.tsv").write_text("".join(f"{row['id']}\t{verdict}\n" for row, verdict in zip(rows, verdicts)))
     if args.record:
         everything = read_table(table)
         verdict_of = {row["id"]: verdict for row, verdict in zip(rows, verdicts)}
         for row in everything:
-            if row["id"] in verdict_of and not re.search(r"waived|proved equivalent|known survivor", row["note"]):
+            if row["id"] in verdict_of and not re.search(r"waived|proved equivalent", row["note"]):
                 row["note"] = row["note"].split(",")[0] + ", " + verdict_of[row["id"]]
         write_table(table, everything)
     for row, verdict in bad:
         print(f"not killed: {row['id']} {verdict}, see {build / row['id'] / 'run.log'}")
-    for row in known:
-        print(f"known survivor: {row['id']}, listed in the README's known issues")
     killed = sum(verdict.startswith("killed") for verdict in verdicts)
     proved = sum(verdict == "proved equivalent" for verdict in verdicts)
     print(f"mutants: {killed} killed, {proved} proved equivalent, {len(waived)} waived, "
-          f"{len(known)} known survivors, {len(bad)} not killed")
+          f"{len(bad)} not killed")
     # Each block keeps its own allowance of waivers
     over = False
     for block in ("avc_vcu", "avc_mau"):
