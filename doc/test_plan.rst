@@ -435,6 +435,20 @@ error, a crash or a wall-clock time-out kills nothing. You can run single rows
 with ``make mutants MUTANT_FLAGS="m47 m55"``. Each block may waive at most two
 survivors, each with its reason in the row.
 
+A row whose note says "proved equivalent" is proved instead of simulated. The
+usual proof is the Yosys equivalence engine on the single module. A changed
+reset value cannot pass that proof, because the two reset states differ, so a
+row whose note says "proved equivalent from reset" gets a miter of the original
+and the mutated module instead. Both copies start from one shared state with
+reset low, then see the same inputs, including later resets, with
+``i_test_en`` held low. SymbiYosys proves by k-induction to depth 3 that every
+output and every register is equal in every cycle, except the mutated
+register in the cycle after a reset. A failed base case or induction step, an
+error or a time-out (30 minutes) fails the row. The method was checked on a
+copy with a deliberate test bug, the reset value of the walk's ``busy_r``
+changed to 1, for which the base case fails on the outputs in the cycle after
+reset.
+
 The memory address unit's 24 rows were drawn with ``mutate.py draw`` before
 any run: 21 lines across the MAU files and 3 more from the operand unit, which
 the first draw missed. Two rows left the table because they do not build. Of
@@ -444,5 +458,6 @@ for them and are killed by another test of the MAU benches. One of them is
 specification. The reset values of ``m55`` (lookup translation) and
 ``m67`` (operand unit) are never read, so both rows are waived. ``m47`` (the
 walk's reset value of ``gen_first_r``) survives every test of ``tb_mau``,
-``tb_mau_walk`` and ``tb_mau_report``. It looks unobservable, but no
-equivalence proof was run, so it stays open and ``make mutants`` fails on it.
+``tb_mau_walk`` and ``tb_mau_report`` and is proved equivalent from reset. The
+register is read only while the walk is busy, and the first cycle after reset,
+in which the walk is idle, rewrites it.
