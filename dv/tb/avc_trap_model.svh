@@ -51,6 +51,11 @@ class avc_irq_rec;
   bit superseded;
   int suppressed_at = -1;
   int after_accept = NEVER;
+  bit unsure;
+
+  // First cycle from the rise with the oldest entry resolved and not a memory entry, or the table empty with no
+  // dispatch, or the start when that came first
+  int behind = NEVER;
   avc_instr survivors[$];
 
   function string describe();
@@ -431,10 +436,16 @@ class avc_trap_model extends avc_ref_model;
   int irq_wait_stopped;
   int irq_wait_event;
   int irq_wait_progress;
+  int irq_wait_behind;
   int irq_last_accept;
   int irq_last_point;
   bit irq_retired_since;
   bit irq_no_release[int];
+
+  // A start in a cycle whose decision a same-cycle flush may have hidden, and the request that the other
+  // reading would start, with its own release holds
+  avc_irq_rec irq_alt;
+  bit irq_alt_no_release[int];
 
   // Interrupt counts for the tests
   int irq_case_count[4];
@@ -443,7 +454,11 @@ class avc_trap_model extends avc_ref_model;
   int irq_after_head;
   int irq_flushed_heads;
   int irq_suppressed_supersedes;
+  int irq_hidden_waits;
+  int irq_unsure_starts;
+  int irq_hidden_starts;
   bit suppressed_now;
+  int suppressed_due;
   int irq_kill_count;
   int irq_merged_flushes;
   int irq_horizon_drops;
@@ -496,8 +511,10 @@ class avc_trap_model extends avc_ref_model;
     irq_armed = 1'b1;
     irq_live = null;
     irq_accepting = null;
+    irq_alt = null;
     irq_hold.delete();
     irq_no_release.delete();
+    irq_alt_no_release.delete();
     irq_wait_since = NEVER;
     irq_last_accept = -NEVER;
     irq_last_point = -NEVER;
@@ -545,6 +562,7 @@ class avc_trap_model extends avc_ref_model;
   function void step_cycle(int cycle, avc_in_t in, avc_out_t out, avc_out_t next, avc_instr presented,
                            bit cut);
     sb.cycle = cycle;
+    if (!cut) irq_settle_unsure(cycle, in, out, next);
     if (!cut) irq_resolve_suppressed(cycle, next);
     check_outputs(cycle, out);
     check_irq_accept(cycle, out);
@@ -951,6 +969,7 @@ class avc_trap_model extends avc_ref_model;
     end else if (candidate != null && flush_kills(candidate)) begin
       suppressed_events++;
       suppressed_now = cycle <= candidate.trigger + 3;
+      suppressed_due = candidate.trigger + 3;
     end else if (candidate != null && cycle + 1 >= candidate.trigger + 4 && !candidate.late_event &&
                  !(irq_live != null && irq_live.start + 3 == cycle && candidate.seq >= irq_live.kill_seq - 1)) begin
       candidate.late_event = 1'b1;
@@ -1444,6 +1463,35 @@ class avc_trap_model extends avc_ref_model;
     irqs.push_back(irq_live);
     irq_cancels++;
     irq_live = null;
+    irq_alt = null;
+    irq_alt_no_release.delete();
+  endfunction
+
+  // Give up an unsure start for the reading in which the hidden decision was made, which starts the request
+  // that irq_alt holds, if any, instead
+  function void irq_take_alt();
+    avc_irq_rec r = irq_live;
+    for (int c = r.start + 1; c <= r.start + 3; c++) irq_hold.delete(c);
+    for (int c = r.start + 1; c <= r.start + 4; c++) irq_no_release.delete(c);
+    foreach (irq_alt_no_release[c]) irq_no_release[c] = 1'b1;
+    irq_alt_no_release.delete();
+    irq_hidden_starts++;
+    irq_live = irq_alt;
+    irq_alt = null;
+    if (irq_live == null) return;
+    for (int c = irq_live.start + 1; c <= irq_live.start + 3; c++) irq_hold[c] = 1'b1;
+    for (int c = irq_live.start + 1; c <= irq_live.start + 4; c++) irq_no_release[c] = 1'b1;
+  endfunction
+
+  // A start in T that a hidden decision may have stopped holds until the block shows otherwise: a grant,
+  // a ready, a retirement or a release in T + 1 or T + 2, or no accept in T + 3
+  function void irq_settle_unsure(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
+    bit busy;
+    if (irq_live == null || !irq_live.unsure) return;
+    if (cycle <= irq_live.start || cycle > irq_live.start + 2) return;
+    busy = (out.wr_grant & in.wr_req_valid) != '0 || out.disp_ready === 1'b1 || out.rel_valid === 1'b1 ||
+        next.ret_valid === 1'b1;
+    if (busy || (cycle == irq_live.start + 2 && next.irq_accept_valid !== 1'b1)) irq_take_alt();
   endfunction
 
   // A decision that a same-cycle flush suppresses still supersedes the request, but no port shows it, so a
@@ -1460,7 +1508,6 @@ class avc_trap_model extends avc_ref_model;
   function void irq_request(int cycle, avc_in_t in, avc_out_t out, avc_out_t next);
     bit outstanding = 1'b0;
     bit stopped = 1'b0;
-    bit progress;
     foreach (table_q[i]) begin
       avc_trap_entry e = at(i);
       if (e.decided && e.kind == ANS_INTR) stopped = 1'b1;
@@ -1478,40 +1525,76 @@ class avc_trap_model extends avc_ref_model;
       if (irq_live.suppressed_at == cycle && cycle == irq_live.start + 2 && next.irq_accept_valid !== 1'b1) begin
         irq_suppressed_supersedes++;
         irq_supersede(cycle);
+        return;
       end
+
+      // Follow the other reading of an unsure start until its first start
+      if (irq_live.unsure && irq_alt == null) irq_try_start(cycle, in, out, next, outstanding, stopped, 1'b1);
       return;
     end
+    irq_try_start(cycle, in, out, next, outstanding, stopped, 1'b0);
+  endfunction
+
+  // Start rule for a cycle with no request under way. A decision that a same-cycle flush suppresses is seen
+  // at no port. It stops the start when the latency bound makes it due in this cycle, and otherwise the start
+  // is unsure until the block shows which way it went.
+  function void irq_try_start(int cycle, avc_in_t in, avc_out_t out, avc_out_t next, bit outstanding,
+                              bit stopped, bit alternative);
+    bit progress;
+    bit forced = suppressed_now && cycle >= suppressed_due;
+    bit hidden = suppressed_now && !forced;
+    avc_irq_rec r;
 
     // No release is picked in a cycle that meets every start condition but the decision and the dispatch
     if (in.irq_pending !== 1'b1 || !irq_armed) return;
     progress = irq_progress(cycle, in, out, next, 1'b0);
-    if (!outstanding && !stopped && irq_progress(cycle, in, out, next, 1'b1)) irq_no_release[cycle + 1] = 1'b1;
+    if (!outstanding && !stopped && !suppressed_now && irq_progress(cycle, in, out, next, 1'b1)) begin
+      if (alternative) irq_alt_no_release[cycle + 1] = 1'b1;
+      else irq_no_release[cycle + 1] = 1'b1;
+    end
 
-    if (irq_wait_since == NEVER) begin
+    if (!alternative && irq_wait_since == NEVER) begin
       irq_wait_since = cycle;
       irq_wait_plain = 1'b1;
       irq_wait_stopped = 0;
       irq_wait_event = 0;
       irq_wait_progress = 0;
+      irq_wait_behind = NEVER;
     end
-    if (outstanding || stopped || event_entry != null) begin
+    if (!alternative && irq_wait_behind == NEVER) begin
+      bit dispatched = in.disp_valid === 1'b1 && out.disp_ready === 1'b1;
+      if (table_q.size() == 0 ? !dispatched : table_q[0].resolved_cycle <= cycle && !table_q[0].is_mem)
+        irq_wait_behind = cycle;
+    end
+    if (outstanding || stopped || event_entry != null || forced) begin
+      if (alternative) return;
+      if (forced && !outstanding && !stopped && event_entry == null) irq_hidden_waits++;
       irq_wait_cycles++;
-      if (outstanding || event_entry != null) irq_wait_event++;
+      if (outstanding || event_entry != null || forced) irq_wait_event++;
       else irq_wait_stopped++;
       return;
     end
     if (!progress) begin
+      if (alternative) return;
       irq_wait_progress++;
       irq_progress_waits++;
       return;
     end
-    irq_live = new();
-    irq_live.start = cycle;
-    irq_live.rise = irq_wait_since;
-    irq_live.waited_stopped = irq_wait_stopped;
-    irq_live.waited_event = irq_wait_event;
-    irq_live.waited_progress = irq_wait_progress;
-    irq_live.after_accept = irq_wait_since - irq_last_accept;
+    r = new();
+    r.start = cycle;
+    r.rise = irq_wait_since;
+    r.waited_stopped = irq_wait_stopped;
+    r.waited_event = irq_wait_event;
+    r.waited_progress = irq_wait_progress;
+    r.after_accept = irq_wait_since - irq_last_accept;
+    r.behind = min2(irq_wait_behind, cycle);
+    if (alternative) begin
+      irq_alt = r;
+      return;
+    end
+    r.unsure = hidden;
+    if (hidden) irq_unsure_starts++;
+    irq_live = r;
     for (int c = cycle + 1; c <= cycle + 3; c++) irq_hold[c] = 1'b1;
     for (int c = cycle + 1; c <= cycle + 4; c++) irq_no_release[c] = 1'b1;
   endfunction
@@ -1611,6 +1694,7 @@ class avc_trap_model extends avc_ref_model;
         end
     if (in.resolve_valid === 1'b1) irq_dropped_valid = 1'b0;
     if (irq_live != null && irq_live.start == cycle && !cut) choose_point(irq_live);
+    if (irq_alt != null && irq_alt.start == cycle && !cut) choose_point(irq_alt);
     if (irq_wait_since != NEVER && !plain_table()) irq_wait_plain = 1'b0;
     if (irq_accepting != null) begin
       avc_irq_rec r = irq_accepting;
@@ -1621,6 +1705,8 @@ class avc_trap_model extends avc_ref_model;
       if (r.plain) irq_max_plain_latency = max2(irq_max_plain_latency, r.latency);
       irqs.push_back(r);
       irq_live = null;
+      irq_alt = null;
+      irq_alt_no_release.delete();
       irq_wait_since = NEVER;
       irq_last_accept = cycle;
       if (r.point_case != IRQ_IDLE) begin
@@ -1673,13 +1759,15 @@ class avc_trap_model extends avc_ref_model;
                       "max latency %0d (%0d behind plain arithmetic); held back in hold cycles: requests %0d dispatches %0d ",
                       "retirements %0d decisions %0d releases %0d; requests held behind a reserved interrupted entry %0d; ",
                       "cycles waiting for progress %0d, accepts after an unwritten head %0d, head points flushed to idle %0d, ",
-                      "requests superseded by a decision that a flush suppressed %0d"},
+                      "requests superseded by a decision that a flush suppressed %0d, starts held by a due decision that a flush ",
+                      "suppressed %0d, starts that such a decision could have held %0d of which given up %0d"},
                      irq_case_count[IRQ_STOP], irq_case_count[IRQ_AFTER], irq_case_count[IRQ_HEAD],
                      irq_case_count[IRQ_IDLE], irq_cancels, irq_kill_count, irq_merged_flushes,
                      irq_horizon_drops, irq_covered_dispatches, irq_wait_cycles, irq_max_latency,
                      irq_max_plain_latency, irq_held_requests, irq_held_dispatches, irq_held_retires,
                      irq_held_decisions, irq_held_releases, irq_reserved_waits, irq_progress_waits, irq_after_head,
-                     irq_flushed_heads, irq_suppressed_supersedes);
+                     irq_flushed_heads, irq_suppressed_supersedes, irq_hidden_waits, irq_unsure_starts,
+                     irq_hidden_starts);
   endfunction
 
   function string trap_counts();
