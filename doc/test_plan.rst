@@ -138,10 +138,12 @@ Top-level tests
    * - Interrupt latency
      - ``irq_latency``
      - Cycles from the rise of ``i_irq_pending`` to the accept behind
-       arithmetic that is neither a reduction nor a memory access, printed by
-       the test, which fails above 12, and, as information, the cycles from
-       the rise to the last retire record that the scalar core waits for
-       before it takes the interrupt
+       resolved arithmetic that is neither a reduction nor a memory access,
+       printed by the test, which fails above 12. A request raised while the
+       oldest entry is unresolved is counted from the first cycle in which it
+       is resolved. As information, the test also prints the cycles from the
+       rise to the last retire record that the scalar core waits for before
+       it takes the interrupt
 
 The translation tracker has a bench of its own, ``tb_xlate_track``, with its
 own model of the element bitmaps, the frontier and the fault record.

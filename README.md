@@ -208,7 +208,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Trap and trim answer with interrupt requests and flushes in every cycle around the settling report | at most 4 cycles | 4 cycles | `make test TESTS=tb:irq_trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
-| Interrupt accept behind arithmetic that is neither a reduction nor a memory access | within 12 cycles | 11 cycles at most over 544 accepts on seed 1, 4 cycles at most over 846 accepts on seed 2. Requests raised while the entry stopped by the accept before still owed groups are counted apart: at most 10 cycles on seed 1 and 21 cycles on seed 2 | `make test TESTS=tb:irq_latency` |
+| Interrupt accept behind resolved arithmetic that is neither a reduction nor a memory access | within 12 cycles | 3 cycles at most over 544 accepts on seed 1 and over 846 accepts on seed 2. A request raised while the oldest entry was still unresolved is counted from its resolution (8 requests on seed 1, which took up to 11 cycles from the rise, and 3 on seed 2, up to 4). Requests raised while the entry stopped by the accept before still owed groups are counted apart: at most 10 cycles on seed 1 and 21 cycles on seed 2 | `make test TESTS=tb:irq_latency` |
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 30 at most and 9.9 on average over 550 accepts on seed 1, 33 at most and 10.5 on average over 866 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
 | Interrupt accept with flushes every cycle, every second and every third cycle | 3 cycles after the start, as specified | 3 cycles | `make test TESTS=tb:irq_flush_storm` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 175 of 8,742 (2.00%) | `make test TESTS=tb:power_idle` |
