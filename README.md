@@ -304,14 +304,22 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
 - Three interrupt runs pass in the simulator but fail in the coverage build,
   whose Verilator random numbers give other stimulus for the same seeds. They
   are marked `known-coverage` in `dv/tests.list`, which makes them known
-  issues in `make coverage` only. `irq_latency` seed 1 saw an accept behind
-  arithmetic 42 cycles after the rise, against the 12 cycles of the
-  requirements. In `irq_random_mix` seed 1 the model expected an accept for a
-  request started behind an indexed store head that the block did not start,
-  and in `irq_faults_random` seed 1 a multiply-add write was granted in what
-  the model took for a hold cycle. The block and the model disagree on the
-  start rule's progress condition in these cases, and which side is wrong has
-  not been found.
+  issues in `make coverage` only.
+- In `irq_random_mix` seed 1 (cycle 43865) and `irq_faults_random` seed 1
+  (cycle 12310) the block decides a trap in the cycle of a flush that
+  suppresses it, and that cycle meets every other start condition. The block
+  starts the request one cycle later, as the start rule requires, but the
+  reference model leaves the suppressed decision out of the start rule and
+  expects the accept one cycle early.
+- In `irq_latency` seed 1, 323 of the 2,578 accepts behind arithmetic came
+  more than 12 cycles after the rise, the slowest 42 cycles. In each of them
+  no entry had retired since the last accept that was not idle and the oldest
+  entry, an arithmetic instruction, was neither resolved nor written, so the
+  request waited for the progress condition and the accept came 3 cycles
+  after the first cycle that met it. The specification reaches 12 cycles only
+  by taking the oldest instruction as resolved, and nothing requires the
+  scalar core to resolve it in time. The testbench's scalar core resolved it
+  up to 39 cycles after the rise.
 - Timing margins beyond the clock uncertainty are thin: +25.6 ps before
   placement and +21.9 ps at the slow corner after routing for the VCU (before
   placement on the path from `i_disp` to `o_disp_ready`), and +16.7 ps before
