@@ -115,7 +115,7 @@ coverage: SIM_FAIL_RE = $(COV_FAIL_RE)
 coverage:
 	mkdir -p $(BUILD)/coverage; rm -rf $(BUILD)/coverage/merged.* $(BUILD)/coverage/annotated; \
 	find $(BUILD)/coverage -name coverage.dat -delete; \
-	status=0; TEST_SCOPE=coverage TEST_OUT=$(BUILD)/coverage dv/run_tests.sh $(TESTS) || status=$$?; \
+	status=0; TEST_OUT=$(BUILD)/coverage dv/run_tests.sh $(TESTS) || status=$$?; \
 	dats=$$(find $(BUILD)/coverage -name coverage.dat); \
 	test -n "$$dats" || { echo "coverage: no coverage data"; exit 1; }; \
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $$dats; \

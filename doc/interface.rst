@@ -942,7 +942,8 @@ A cycle T starts a request when all of these hold in T:
 2. No request is under way, that is T is not a hold or accept cycle of an
    earlier request.
 3. No trap or trim event and no stopped entry is outstanding.
-4. No trap or trim is decided.
+4. No trap or trim is decided, including a decision whose event a flush in
+   the same cycle suppresses, which no port shows.
 5. The progress condition holds, which is true when at least one of these
    holds:
 
@@ -1069,10 +1070,17 @@ decision in T0 + 1 or T0 + 2 supersedes the request.
      - At the earliest 4 cycles after the retire cycle of that entry, or 4
        cycles after the cycle in which it is killed
 
-Behind an instruction that is neither a reduction nor a memory access, which
-is resolved because the scalar core's commit point waits on it, the accept
-therefore comes 3 cycles after the rise, within the 12 cycles that the
-requirements set.
+When the oldest entry is resolved and is neither a reduction nor a memory
+access, the accept comes 3 cycles after the rise, within the 12 cycles that
+the requirements set. The scalar core's commit point reaches a vector
+instruction only once the instruction is resolved, so the 12 cycles are counted
+from the rise or from the first cycle in which the oldest entry is resolved,
+whichever is later. A request raised while the oldest entry is unresolved is
+accepted 3 cycles after the first cycle that meets the progress condition
+(see the table above). When no entry has retired since the last accept that
+was not ``idle`` and the oldest entry is arithmetic, that is the first cycle
+in which the oldest entry is resolved, and the scalar core decides when it
+comes.
 
 Behind a memory entry at the head, a request that follows an accept that was
 not ``idle`` waits for that entry's next write or for a retirement. Its

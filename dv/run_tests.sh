@@ -51,9 +51,8 @@ while read -r line; do
   dut=avc_${words[0]#tb_}
   [[ ${words[0]} == tb ]] && dut=avc_vcu
   for word in "${words[@]:3}"; do
-    # known-coverage marks a run that fails only on the coverage build's own stimulus
-    if [[ $word == known || ( $word == known-coverage && ${TEST_SCOPE:-} == coverage ) ]]; then known=yes
-    elif [[ $word != known-coverage ]]; then dut=$word; fi
+    if [[ $word == known ]]; then known=yes
+    else dut=$word; fi
   done
   tops+=("${words[0]}") names+=("${words[1]}") seeds+=("${words[2]}")
   knowns+=("$known") duts+=("$dut")
