@@ -239,6 +239,58 @@ module avc_mau_formal
 `ifdef CHECK_ACCESS_KILL
   a_access_kill :
   assert property (@(posedge i_clk) !i_rst_n || access_kill);
+
+  // Strengthen the induction
+  logic records_match;
+  logic order_consistent;
+  logic walk_held;
+  logic queue_window;
+  logic queue_records;
+  logic out_entry;
+
+  avc_mau_inv_access u_inv_access (
+      .i_rec             (dut.rec),
+      .i_rec_state       (dut.rec_state),
+      .i_rec_older       (dut.rec_older),
+      .i_start_ready     (dut.u_records.start_ready_r),
+      .i_walk_busy       (dut.u_walk.busy_r),
+      .i_walk_rec        (dut.u_walk.rec_r),
+      .i_walk_valid      (dut.walk_valid),
+      .i_walk_oldest     (dut.walk_rec),
+      .i_entry_valid     (dut.entry_valid),
+      .i_entry_done      (dut.u_access.done_r),
+      .i_entry_piece     (dut.entry_piece),
+      .i_head            (dut.queue_head),
+      .i_tail            (dut.push_index),
+      .i_issue           (dut.u_access.issue_r),
+      .i_count           (dut.u_access.count_r),
+      .i_out_valid       (dut.u_access.out_valid_r),
+      .i_out             (dut.u_access.out_r),
+      .i_out_index       (dut.u_access.out_index_r),
+      .i_held            (u_track.held_r),
+      .i_tag             (u_track.tag_r),
+      .i_dead            (u_track.dead_r),
+      .i_retired         (u_track.retired_r),
+      .o_records_match   (records_match),
+      .o_order_consistent(order_consistent),
+      .o_walk_held       (walk_held),
+      .o_queue_window    (queue_window),
+      .o_queue_records   (queue_records),
+      .o_out_entry       (out_entry)
+  );
+
+  a_records_match :
+  assert property (@(posedge i_clk) !i_rst_n || records_match);
+  a_order_consistent :
+  assert property (@(posedge i_clk) !i_rst_n || order_consistent);
+  a_walk_held :
+  assert property (@(posedge i_clk) !i_rst_n || walk_held);
+  a_queue_window :
+  assert property (@(posedge i_clk) !i_rst_n || queue_window);
+  a_queue_records :
+  assert property (@(posedge i_clk) !i_rst_n || queue_records);
+  a_out_entry :
+  assert property (@(posedge i_clk) !i_rst_n || out_entry);
 `endif
 
 `ifdef COVER

@@ -1,3 +1,6 @@
 avc_mau_track.sv
 avc_mau_props.sv
 avc_mau_props_bind.sv
+avc_mau_inv_access.sv
+avc_mau_inv_access_props.sv
+avc_mau_inv_access_bind.sv
