@@ -3,7 +3,7 @@ report_once: chk_report_once bmc_first
 report_complete: chk_report_complete bmc
 report_cutoff: chk_report_cutoff bmc
 access_limits: chk_access_limits bmc_short
-access_order: chk_access_order bmc
+access_order: chk_access_order prove_order
 access_kill: chk_access_kill prove_kill
 progress: chk_progress bmc_long
 cover: chk_cover cover
@@ -18,6 +18,8 @@ bmc_short: mode bmc
 bmc_short: depth 10
 bmc_long: mode bmc
 bmc_long: depth 16
+prove_order: mode prove
+prove_order: depth 3
 prove_kill: mode prove
 prove_kill: depth 3
 cover: mode cover
@@ -28,6 +30,7 @@ bmc: smtbmc bitwuzla
 bmc_first: smtbmc bitwuzla
 bmc_short: smtbmc bitwuzla
 bmc_long: smtbmc bitwuzla
+prove_order: smtbmc bitwuzla
 prove_kill: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
@@ -36,7 +39,7 @@ chk_report_once: read_slang -D CHECK_REPORT_ONCE -D AVC_MAU_NUM_RECORDS=2 -D AVC
 chk_report_complete: read_slang -D CHECK_REPORT_COMPLETE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_report_cutoff: read_slang -D CHECK_REPORT_CUTOFF -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_access_limits: read_slang -D CHECK_ACCESS_LIMITS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
-chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_formal.sv --top avc_mau_formal
 chk_access_kill: read_slang -D CHECK_ACCESS_KILL -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_formal.sv --top avc_mau_formal
 chk_progress: read_slang -D PROGRESS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_cover: read_slang -D COVER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal

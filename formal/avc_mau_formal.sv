@@ -235,11 +235,16 @@ module avc_mau_formal
 `ifdef CHECK_ACCESS_ORDER
   a_access_order :
   assert property (@(posedge i_clk) !i_rst_n || access_order);
+`define AVC_MAU_INV_ACCESS
+`define AVC_MAU_INV_ORDER
 `endif
 `ifdef CHECK_ACCESS_KILL
   a_access_kill :
   assert property (@(posedge i_clk) !i_rst_n || access_kill);
+`define AVC_MAU_INV_ACCESS
+`endif
 
+`ifdef AVC_MAU_INV_ACCESS
   // Strengthen the induction
   logic records_match;
   logic order_consistent;
@@ -247,36 +252,74 @@ module avc_mau_formal
   logic queue_window;
   logic queue_records;
   logic out_entry;
+  logic older_match;
+  logic walk_cursor;
+  logic walk_ahead;
+  logic queue_sorted;
+  logic issue_split;
+  logic pending_after_issued;
+  logic unwalked_empty;
+  logic younger_waits;
+  logic passed_done;
 
   avc_mau_inv_access u_inv_access (
-      .i_rec             (dut.rec),
-      .i_rec_state       (dut.rec_state),
-      .i_rec_older       (dut.rec_older),
-      .i_start_ready     (dut.u_records.start_ready_r),
-      .i_walk_busy       (dut.u_walk.busy_r),
-      .i_walk_rec        (dut.u_walk.rec_r),
-      .i_walk_valid      (dut.walk_valid),
-      .i_walk_oldest     (dut.walk_rec),
-      .i_entry_valid     (dut.entry_valid),
-      .i_entry_done      (dut.u_access.done_r),
-      .i_entry_piece     (dut.entry_piece),
-      .i_head            (dut.queue_head),
-      .i_tail            (dut.push_index),
-      .i_issue           (dut.u_access.issue_r),
-      .i_count           (dut.u_access.count_r),
-      .i_out_valid       (dut.u_access.out_valid_r),
-      .i_out             (dut.u_access.out_r),
-      .i_out_index       (dut.u_access.out_index_r),
-      .i_held            (u_track.held_r),
-      .i_tag             (u_track.tag_r),
-      .i_dead            (u_track.dead_r),
-      .i_retired         (u_track.retired_r),
-      .o_records_match   (records_match),
-      .o_order_consistent(order_consistent),
-      .o_walk_held       (walk_held),
-      .o_queue_window    (queue_window),
-      .o_queue_records   (queue_records),
-      .o_out_entry       (out_entry)
+      .i_rec                 (dut.rec),
+      .i_rec_state           (dut.rec_state),
+      .i_rec_older           (dut.rec_older),
+      .i_start_ready         (dut.u_records.start_ready_r),
+      .i_walk_busy           (dut.u_walk.busy_r),
+      .i_walk_rec            (dut.u_walk.rec_r),
+      .i_walk_valid          (dut.walk_valid),
+      .i_walk_oldest         (dut.walk_rec),
+      .i_walk_cur_valid      (dut.u_walk.cur_valid_r),
+      .i_walk_piece          (dut.u_walk.piece),
+      .i_walk_cur_elem       (dut.u_walk.cur_elem_r),
+      .i_walk_cur_field      (dut.u_walk.cur_field_r),
+      .i_walk_offset         (dut.u_walk.cur_addr_r[BLOCK_W-1:0]),
+      .i_walk_misaligned     (dut.u_walk.misaligned_r),
+      .i_walk_seg_off        (dut.u_walk.seg_off_r),
+      .i_walk_seg_word       (dut.u_walk.seg_word_r),
+      .i_walk_seg            (dut.u_walk.seg_r),
+      .i_walk_word           (dut.u_walk.word_r),
+      .i_walk_remain         (dut.u_walk.rem_r),
+      .i_walk_gen_elem       (dut.u_walk.gen_elem_r),
+      .i_walk_gen_left       (dut.u_walk.gen_left_r),
+      .i_walk_prep           (dut.u_walk.prep_r),
+      .i_walk_prep_offset    (dut.u_walk.prep_offset_r),
+      .i_entry_valid         (dut.entry_valid),
+      .i_entry_done          (dut.u_access.done_r),
+      .i_entry_piece         (dut.entry_piece),
+      .i_head                (dut.queue_head),
+      .i_tail                (dut.push_index),
+      .i_issue               (dut.u_access.issue_r),
+      .i_count               (dut.u_access.count_r),
+      .i_out_valid           (dut.u_access.out_valid_r),
+      .i_out                 (dut.u_access.out_r),
+      .i_out_index           (dut.u_access.out_index_r),
+      .i_held                (u_track.held_r),
+      .i_tag                 (u_track.tag_r),
+      .i_dead                (u_track.dead_r),
+      .i_retired             (u_track.retired_r),
+      .i_issued_valid        (u_track.issued_valid_r),
+      .i_last_elem           (u_track.last_elem_r),
+      .i_last_field          (u_track.last_field_r),
+      .i_passed              (u_track.passed_r),
+      .i_shadow_older        (u_track.older_r),
+      .o_records_match       (records_match),
+      .o_order_consistent    (order_consistent),
+      .o_walk_held           (walk_held),
+      .o_queue_window        (queue_window),
+      .o_queue_records       (queue_records),
+      .o_out_entry           (out_entry),
+      .o_older_match         (older_match),
+      .o_walk_cursor         (walk_cursor),
+      .o_walk_ahead          (walk_ahead),
+      .o_queue_sorted        (queue_sorted),
+      .o_issue_split         (issue_split),
+      .o_pending_after_issued(pending_after_issued),
+      .o_unwalked_empty      (unwalked_empty),
+      .o_younger_waits       (younger_waits),
+      .o_passed_done         (passed_done)
   );
 
   a_records_match :
@@ -291,6 +334,51 @@ module avc_mau_formal
   assert property (@(posedge i_clk) !i_rst_n || queue_records);
   a_out_entry :
   assert property (@(posedge i_clk) !i_rst_n || out_entry);
+`endif
+
+`ifdef AVC_MAU_INV_ORDER
+  // One-field instructions only
+  // The walk's cursor invariants cover segments of one field, so segment instructions are left
+  // to the bounded tasks and to simulation.
+  assume property (@(posedge i_clk) !i_instr_valid || i_instr.nf_m1 == '0);
+
+  // Records keep the shapes that the harness presents, and no index is ever fetched
+  // These two follow from the assumptions above and are not block invariants, so simulation,
+  // which presents every shape, does not assert them.
+  logic record_shape;
+
+  always_comb begin
+    record_shape = !dut.u_walk.idx_valid_r;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      if (dut.rec_state[r].valid && (dut.rec[r].masked || dut.rec[r].nf_m1 != '0
+          || dut.rec[r].evl > VL_W'(MAX_ELEMS) || VL_W'(dut.rec[r].vstart) >= dut.rec[r].evl
+          || !(dut.rec[r].mem_mode inside {MEM_UNIT, MEM_STRIDED, MEM_FOF, MEM_WHOLE, MEM_MASK})))
+      begin
+        record_shape = 1'b0;
+      end
+    end
+  end
+
+  a_record_shape :
+  assert property (@(posedge i_clk) !i_rst_n || record_shape);
+  a_older_match :
+  assert property (@(posedge i_clk) !i_rst_n || older_match);
+  a_walk_cursor :
+  assert property (@(posedge i_clk) !i_rst_n || walk_cursor);
+  a_walk_ahead :
+  assert property (@(posedge i_clk) !i_rst_n || walk_ahead);
+  a_queue_sorted :
+  assert property (@(posedge i_clk) !i_rst_n || queue_sorted);
+  a_issue_split :
+  assert property (@(posedge i_clk) !i_rst_n || issue_split);
+  a_pending_after_issued :
+  assert property (@(posedge i_clk) !i_rst_n || pending_after_issued);
+  a_unwalked_empty :
+  assert property (@(posedge i_clk) !i_rst_n || unwalked_empty);
+  a_younger_waits :
+  assert property (@(posedge i_clk) !i_rst_n || younger_waits);
+  a_passed_done :
+  assert property (@(posedge i_clk) !i_rst_n || passed_done);
 `endif
 
 `ifdef COVER

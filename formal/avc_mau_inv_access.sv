@@ -3,6 +3,15 @@
 module avc_mau_inv_access
   import avc_pkg::*;
   import avc_mau_pkg::*;
+#(
+    // Sizes of the walk's cursor, as the walk derives them
+    parameter int WALK_BYTES = VLEN,
+    parameter int WORDS      = WALK_BYTES / BLOCK_BYTES + 1,
+    parameter int WORD_W     = $clog2(WORDS),
+    parameter int REMAIN_W   = $clog2(WALK_BYTES + 1),
+    parameter int SEG_OFF_W  = $clog2(BLOCK_BYTES * 2 + 1),
+    parameter int SEG_VEC_W  = WALK_BYTES + BLOCK_BYTES
+)
 (
     // Records
     input mau_record_t                   i_rec        [NUM_RECORDS],
@@ -11,10 +20,25 @@ module avc_mau_inv_access
     input logic        [NUM_RECORDS-1:0] i_start_ready,
 
     // Walk
-    input logic     i_walk_busy,
-    input rec_idx_t i_walk_rec,
-    input logic     i_walk_valid,
-    input rec_idx_t i_walk_oldest,
+    input logic                         i_walk_busy,
+    input rec_idx_t                     i_walk_rec,
+    input logic                         i_walk_valid,
+    input rec_idx_t                     i_walk_oldest,
+    input logic                         i_walk_cur_valid,
+    input piece_t                       i_walk_piece,
+    input logic       [   ELEM_W-1:0]   i_walk_cur_elem,
+    input logic       [  FIELD_W-1:0]   i_walk_cur_field,
+    input logic       [  BLOCK_W-1:0]   i_walk_offset,
+    input logic                         i_walk_misaligned,
+    input logic       [SEG_OFF_W-1:0]   i_walk_seg_off,
+    input logic       [  BLOCK_BYTES:0] i_walk_seg_word,
+    input logic       [ SEG_VEC_W-1:0]  i_walk_seg,
+    input logic       [   WORD_W-1:0]   i_walk_word,
+    input logic       [ REMAIN_W-1:0]   i_walk_remain,
+    input logic       [     VL_W-1:0]   i_walk_gen_elem,
+    input logic       [     VL_W-1:0]   i_walk_gen_left,
+    input logic                         i_walk_prep,
+    input logic       [ REMAIN_W-1:0]   i_walk_prep_offset,
 
     // Piece queue and access register
     input logic       [PIECE_DEPTH-1:0] i_entry_valid,
@@ -30,17 +54,35 @@ module avc_mau_inv_access
 
     // Shadow records
     input logic     [NUM_RECORDS-1:0] i_held,
-    input vcu_tag_t                   i_tag    [NUM_RECORDS],
+    input vcu_tag_t                   i_tag          [NUM_RECORDS],
     input logic     [NUM_RECORDS-1:0] i_dead,
     input logic     [NUM_RECORDS-1:0] i_retired,
+    input logic     [NUM_RECORDS-1:0] i_issued_valid,
+    input logic     [   ELEM_W-1:0]   i_last_elem    [NUM_RECORDS],
+    input logic     [  FIELD_W-1:0]   i_last_field   [NUM_RECORDS],
+    input logic     [NUM_RECORDS-1:0] i_passed,
+    input logic     [NUM_RECORDS-1:0] i_shadow_older [NUM_RECORDS],
 
     output logic o_records_match,
     output logic o_order_consistent,
     output logic o_walk_held,
     output logic o_queue_window,
     output logic o_queue_records,
-    output logic o_out_entry
+    output logic o_out_entry,
+    output logic o_older_match,
+    output logic o_walk_cursor,
+    output logic o_walk_ahead,
+    output logic o_queue_sorted,
+    output logic o_issue_split,
+    output logic o_pending_after_issued,
+    output logic o_unwalked_empty,
+    output logic o_younger_waits,
+    output logic o_passed_done
 );
+
+  localparam int KEY_W = ELEM_W + FIELD_W;
+
+  typedef logic [KEY_W-1:0] key_t;
 
   // Shadow against the records
   always_comb begin
@@ -56,12 +98,17 @@ module avc_mau_inv_access
   // Exactly one of two valid records is the older
   always_comb begin
     o_order_consistent = 1'b1;
+    o_older_match = 1'b1;
     for (int r = 0; r < NUM_RECORDS; r++) begin
       if (i_rec_state[r].valid && i_rec_older[r][r]) o_order_consistent = 1'b0;
       for (int s = 0; s < NUM_RECORDS; s++) begin
         if (s != r && i_rec_state[r].valid && i_rec_state[s].valid
             && i_rec_older[r][s] == i_rec_older[s][r]) begin
           o_order_consistent = 1'b0;
+        end
+        if (i_rec_state[r].valid && i_rec_state[s].valid
+            && i_shadow_older[r][s] != i_rec_older[r][s]) begin
+          o_older_match = 1'b0;
         end
       end
     end
@@ -74,13 +121,15 @@ module avc_mau_inv_access
 
   // Entries from the head up to the tail are valid and no others
   logic [PIECE_DEPTH-1:0] window;
+  piece_idx_t position[PIECE_DEPTH];
+  piece_idx_t issue_position;
 
   always_comb begin
     for (int e = 0; e < PIECE_DEPTH; e++) begin
-      piece_idx_t distance;
-      distance  = piece_idx_t'(e) - i_head;
-      window[e] = (PIECE_W + 1)'(distance) < i_count;
+      position[e] = piece_idx_t'(e) - i_head;
+      window[e]   = (PIECE_W + 1)'(position[e]) < i_count;
     end
+    issue_position = i_issue - i_head;
   end
 
   assign o_queue_window = i_count <= (PIECE_W + 1)'(PIECE_DEPTH)
@@ -97,6 +146,206 @@ module avc_mau_inv_access
   // The held access is the queued piece just before the issue pointer
   assign o_out_entry = !i_out_valid || (i_entry_valid[i_out_index] && !i_entry_done[i_out_index]
       && i_entry_piece[i_out_index].rec == i_out.rec && i_issue == i_out_index + piece_idx_t'(1)
-      && !i_rec_state[i_out.rec].dead);
+      && !i_rec_state[i_out.rec].dead && i_entry_piece[i_out_index].lookup
+      && i_entry_piece[i_out_index].fault_elem == i_out.elem
+      && i_entry_piece[i_out_index].field == i_out.field);
+
+  // Entries behind the issue pointer have left, but for the held access
+  // A full queue whose issue pointer is back at the head has either issued all or none.
+  logic [PIECE_DEPTH-1:0] out_onehot;
+  logic wrapped;
+
+  always_comb begin
+    out_onehot = '0;
+    if (i_out_valid) out_onehot[i_out_index] = 1'b1;
+    wrapped = i_count == (PIECE_W + 1)'(PIECE_DEPTH) && i_issue == i_head;
+    o_issue_split = (PIECE_W + 1)'(issue_position) <= i_count;
+    for (int e = 0; e < PIECE_DEPTH; e++) begin
+      if (!wrapped && i_entry_valid[e]
+          && (position[e] < issue_position) != (i_entry_done[e] || out_onehot[e])) begin
+        o_issue_split = 1'b0;
+      end
+    end
+    if (wrapped && (i_entry_done | out_onehot) != '1 && !(i_entry_done == '0 && !i_out_valid)) begin
+      o_issue_split = 1'b0;
+    end
+  end
+
+  // Shape of the walking record
+  // The cursor rules below hold for one-field, unmasked, non-indexed records, which are the
+  // shapes of the access proofs.
+  mau_record_t walk_record;
+  logic walk_contiguous;
+  logic walk_simple;
+  eew_e walk_eew;
+  logic [BLOCK_W:0] walk_size;
+
+  always_comb begin
+    walk_record = i_rec[i_walk_rec];
+    walk_contiguous = walk_record.mem_mode == MEM_UNIT || walk_record.mem_mode == MEM_FOF
+        || walk_record.mem_mode == MEM_WHOLE || walk_record.mem_mode == MEM_MASK;
+    walk_eew = walk_record.mem_mode == MEM_MASK ? EEW_8 : walk_record.eew;
+    walk_size = (BLOCK_W + 1)'(1) << walk_eew;
+    walk_simple = !walk_record.masked && walk_record.mem_mode != MEM_INDEXED
+        && (walk_record.nf_m1 == '0 || walk_record.mem_mode == MEM_WHOLE
+        || walk_record.mem_mode == MEM_MASK);
+  end
+
+  // Cursor of a simple walk
+  // A contiguous cursor sits on an element boundary, its remaining bytes are the elements left,
+  // it sees a segment start at every element boundary up to the end of its record, and that end
+  // lies inside the aligned byte vector.
+  logic walk_aligned;
+  logic seg_periodic;
+  int   walk_end;
+
+  always_comb begin
+    walk_aligned = (i_walk_offset & BLOCK_W'(walk_size - 1'b1)) == '0;
+    walk_end = 32'(i_walk_word) * BLOCK_BYTES + 32'(i_walk_offset) + 32'(i_walk_remain);
+    seg_periodic = 1'b1;
+    for (int k = 1; k <= BLOCK_BYTES; k++) begin
+      if (k > int'(i_walk_offset) && k <= int'(i_walk_offset) + int'(i_walk_remain)
+          && i_walk_seg_word[k] != (((BLOCK_W + 1)'(k) & (walk_size - 1'b1)) == '0)) begin
+        seg_periodic = 1'b0;
+      end
+    end
+    for (int i = BLOCK_BYTES; i < SEG_VEC_W; i++) begin
+      if (i <= walk_end && i_walk_seg[i] != (((BLOCK_W + 1)'(i) & (walk_size - 1'b1)) == '0)) begin
+        seg_periodic = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    o_walk_cursor = 1'b1;
+    if (i_walk_busy && i_walk_cur_valid && walk_simple && walk_contiguous && !i_walk_misaligned) begin
+      if (!(walk_aligned && i_walk_cur_field == '0 && seg_periodic && walk_end < SEG_VEC_W
+          && 32'(i_walk_remain) == (32'(walk_record.evl) - 32'(i_walk_cur_elem)) << walk_eew)) begin
+        o_walk_cursor = 1'b0;
+      end
+    end
+    if (i_walk_prep && !(i_walk_busy && walk_contiguous && !i_walk_cur_valid)) begin
+      o_walk_cursor = 1'b0;
+    end
+    if (i_walk_busy && !walk_contiguous && (i_walk_gen_elem > walk_record.evl
+        || i_walk_gen_left != walk_record.evl - i_walk_gen_elem)) begin
+      o_walk_cursor = 1'b0;
+    end
+    if (i_walk_busy && i_walk_prep && walk_simple && walk_contiguous
+        && i_walk_prep_offset != REMAIN_W'(walk_record.vstart) << walk_eew) begin
+      o_walk_cursor = 1'b0;
+    end
+    if (i_walk_busy && i_walk_cur_valid && walk_simple && !walk_contiguous) begin
+      if (!(i_walk_seg_off == '0 && VL_W'(i_walk_cur_elem) + 1'b1 == i_walk_gen_elem)) begin
+        o_walk_cursor = 1'b0;
+      end
+    end
+  end
+
+  // The walk's next piece lies above every queued piece and the last access of its record
+  key_t walk_key;
+  key_t entry_key[PIECE_DEPTH];
+  key_t last_key[NUM_RECORDS];
+
+  always_comb begin
+    walk_key = {i_walk_piece.fault_elem, i_walk_piece.field};
+    for (int e = 0; e < PIECE_DEPTH; e++) begin
+      entry_key[e] = {i_entry_piece[e].fault_elem, i_entry_piece[e].field};
+    end
+    for (int r = 0; r < NUM_RECORDS; r++) last_key[r] = {i_last_elem[r], i_last_field[r]};
+  end
+
+  always_comb begin
+    o_walk_ahead = 1'b1;
+    if (i_walk_busy && walk_simple) begin
+      for (int e = 0; e < PIECE_DEPTH; e++) begin
+        if (i_entry_valid[e] && i_entry_piece[e].lookup && i_entry_piece[e].rec == i_walk_rec) begin
+          if (i_walk_cur_valid && entry_key[e] >= walk_key) o_walk_ahead = 1'b0;
+          if (!walk_contiguous && VL_W'(i_entry_piece[e].fault_elem) >= i_walk_gen_elem) begin
+            o_walk_ahead = 1'b0;
+          end
+          if (walk_contiguous && !i_walk_cur_valid) o_walk_ahead = 1'b0;
+        end
+      end
+      if (i_issued_valid[i_walk_rec]) begin
+        if (i_walk_cur_valid && last_key[i_walk_rec] >= walk_key) o_walk_ahead = 1'b0;
+        if (!walk_contiguous && VL_W'(i_last_elem[i_walk_rec]) >= i_walk_gen_elem) begin
+          o_walk_ahead = 1'b0;
+        end
+        if (walk_contiguous && !i_walk_cur_valid) o_walk_ahead = 1'b0;
+      end
+    end
+  end
+
+  // Pieces of one record queue in rising order, and records in program order
+  always_comb begin
+    o_queue_sorted = 1'b1;
+    for (int a = 0; a < PIECE_DEPTH; a++) begin
+      for (int b = 0; b < PIECE_DEPTH; b++) begin
+        if (i_entry_valid[a] && i_entry_valid[b] && position[a] < position[b]) begin
+          if (i_entry_piece[a].rec == i_entry_piece[b].rec && i_entry_piece[a].lookup
+              && i_entry_piece[b].lookup && entry_key[a] >= entry_key[b]) begin
+            o_queue_sorted = 1'b0;
+          end
+          if (i_entry_piece[a].rec != i_entry_piece[b].rec
+              && !i_rec_older[i_entry_piece[b].rec][i_entry_piece[a].rec]) begin
+            o_queue_sorted = 1'b0;
+          end
+        end
+      end
+      if (i_walk_busy && i_entry_valid[a] && i_entry_piece[a].rec != i_walk_rec
+          && !i_rec_older[i_walk_rec][i_entry_piece[a].rec]) begin
+        o_queue_sorted = 1'b0;
+      end
+    end
+  end
+
+  // Pieces still to leave lie above the last access of their record
+  always_comb begin
+    o_pending_after_issued = 1'b1;
+    for (int e = 0; e < PIECE_DEPTH; e++) begin
+      if (i_entry_valid[e] && !i_entry_done[e] && i_entry_piece[e].lookup
+          && i_issued_valid[i_entry_piece[e].rec]
+          && entry_key[e] <= last_key[i_entry_piece[e].rec]) begin
+        o_pending_after_issued = 1'b0;
+      end
+    end
+  end
+
+  // A record that the walk has not reached has nothing queued or issued
+  // A younger record waits for it, and a record passed by a younger access has nothing left.
+  logic [NUM_RECORDS-1:0] queued;
+  logic [NUM_RECORDS-1:0] pending;
+
+  always_comb begin
+    queued  = '0;
+    pending = '0;
+    for (int e = 0; e < PIECE_DEPTH; e++) begin
+      if (i_entry_valid[e]) queued[i_entry_piece[e].rec] = 1'b1;
+      if (i_entry_valid[e] && !i_entry_done[e]) pending[i_entry_piece[e].rec] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_unwalked_empty = 1'b1;
+    o_younger_waits = 1'b1;
+    o_passed_done = 1'b1;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      if (i_rec_state[r].valid && !i_rec_state[r].walk_done && !(i_walk_busy && i_walk_rec == r)
+          && (queued[r] || i_issued_valid[r])) begin
+        o_unwalked_empty = 1'b0;
+      end
+      if (i_rec_state[r].valid && i_passed[r] && (pending[r] || !i_rec_state[r].walk_done)) begin
+        o_passed_done = 1'b0;
+      end
+      for (int s = 0; s < NUM_RECORDS; s++) begin
+        if (s != r && i_rec_state[r].valid && i_rec_state[s].valid && i_rec_older[s][r]
+            && !i_rec_state[r].walk_done
+            && (queued[s] || i_issued_valid[s] || (i_walk_busy && i_walk_rec == s))) begin
+          o_younger_waits = 1'b0;
+        end
+      end
+    end
+  end
 
 endmodule
