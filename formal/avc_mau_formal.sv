@@ -337,23 +337,20 @@ module avc_mau_formal
 `endif
 
 `ifdef AVC_MAU_INV_ORDER
-  // One-field instructions only
-  // The walk's cursor invariants cover segments of one field, so segment instructions are left
-  // to the bounded tasks and to simulation.
-  assume property (@(posedge i_clk) !i_instr_valid || i_instr.nf_m1 == '0);
-
-  // Records keep the shapes that the harness presents, and no index is ever fetched
-  // These two follow from the assumptions above and are not block invariants, so simulation,
-  // which presents every shape, does not assert them.
+  // Records keep the shapes that the harness presents and the intake accepts
+  // This holds only under the assumptions above, which leave out masked and indexed
+  // instructions and with them the index register, so simulation does not assert it.
   logic record_shape;
 
   always_comb begin
     record_shape = !dut.u_walk.idx_valid_r;
     for (int r = 0; r < NUM_RECORDS; r++) begin
-      if (dut.rec_state[r].valid && (dut.rec[r].masked || dut.rec[r].nf_m1 != '0
+      if (dut.rec_state[r].valid && (dut.rec[r].masked
           || dut.rec[r].evl > VL_W'(MAX_ELEMS) || VL_W'(dut.rec[r].vstart) >= dut.rec[r].evl
-          || !(dut.rec[r].mem_mode inside {MEM_UNIT, MEM_STRIDED, MEM_FOF, MEM_WHOLE, MEM_MASK})))
-      begin
+          || !(dut.rec[r].mem_mode inside {MEM_UNIT, MEM_STRIDED, MEM_FOF, MEM_WHOLE, MEM_MASK})
+          || (32'(dut.rec[r].evl) * (32'(dut.rec[r].nf_m1) + 1) << dut.rec[r].eew) > VLEN
+          || (dut.rec[r].mem_mode inside {MEM_WHOLE, MEM_MASK} && dut.rec[r].nf_m1 != '0)
+          || (dut.rec[r].mem_mode == MEM_MASK && dut.rec[r].eew != EEW_8))) begin
         record_shape = 1'b0;
       end
     end

@@ -11,8 +11,7 @@ module avc_mau_inv_access
     parameter int REMAIN_W   = $clog2(WALK_BYTES + 1),
     parameter int SEG_OFF_W  = $clog2(BLOCK_BYTES * 2 + 1),
     parameter int SEG_VEC_W  = WALK_BYTES + BLOCK_BYTES
-)
-(
+) (
     // Records
     input mau_record_t                   i_rec        [NUM_RECORDS],
     input rec_state_t                    i_rec_state  [NUM_RECORDS],
@@ -20,48 +19,48 @@ module avc_mau_inv_access
     input logic        [NUM_RECORDS-1:0] i_start_ready,
 
     // Walk
-    input logic                         i_walk_busy,
-    input rec_idx_t                     i_walk_rec,
-    input logic                         i_walk_valid,
-    input rec_idx_t                     i_walk_oldest,
-    input logic                         i_walk_cur_valid,
-    input piece_t                       i_walk_piece,
-    input logic       [   ELEM_W-1:0]   i_walk_cur_elem,
-    input logic       [  FIELD_W-1:0]   i_walk_cur_field,
-    input logic       [  BLOCK_W-1:0]   i_walk_offset,
-    input logic                         i_walk_misaligned,
-    input logic       [SEG_OFF_W-1:0]   i_walk_seg_off,
-    input logic       [  BLOCK_BYTES:0] i_walk_seg_word,
-    input logic       [ SEG_VEC_W-1:0]  i_walk_seg,
-    input logic       [   WORD_W-1:0]   i_walk_word,
-    input logic       [ REMAIN_W-1:0]   i_walk_remain,
-    input logic       [     VL_W-1:0]   i_walk_gen_elem,
-    input logic       [     VL_W-1:0]   i_walk_gen_left,
-    input logic                         i_walk_prep,
-    input logic       [ REMAIN_W-1:0]   i_walk_prep_offset,
+    input logic                     i_walk_busy,
+    input rec_idx_t                 i_walk_rec,
+    input logic                     i_walk_valid,
+    input rec_idx_t                 i_walk_oldest,
+    input logic                     i_walk_cur_valid,
+    input piece_t                   i_walk_piece,
+    input logic     [   ELEM_W-1:0] i_walk_cur_elem,
+    input logic     [  FIELD_W-1:0] i_walk_cur_field,
+    input logic     [  BLOCK_W-1:0] i_walk_offset,
+    input logic                     i_walk_misaligned,
+    input logic     [SEG_OFF_W-1:0] i_walk_seg_off,
+    input logic     [BLOCK_BYTES:0] i_walk_seg_word,
+    input logic     [SEG_VEC_W-1:0] i_walk_seg,
+    input logic     [   WORD_W-1:0] i_walk_word,
+    input logic     [ REMAIN_W-1:0] i_walk_remain,
+    input logic     [     VL_W-1:0] i_walk_gen_elem,
+    input logic     [     VL_W-1:0] i_walk_gen_left,
+    input logic                     i_walk_prep,
+    input logic     [ REMAIN_W-1:0] i_walk_prep_offset,
 
     // Piece queue and access register
-    input logic       [PIECE_DEPTH-1:0] i_entry_valid,
-    input logic       [PIECE_DEPTH-1:0] i_entry_done,
-    input piece_t                       i_entry_piece[PIECE_DEPTH],
-    input piece_idx_t                   i_head,
-    input piece_idx_t                   i_tail,
-    input piece_idx_t                   i_issue,
-    input logic       [  PIECE_W:0]     i_count,
-    input logic                         i_out_valid,
-    input mem_access_t                  i_out,
-    input piece_idx_t                   i_out_index,
+    input logic        [PIECE_DEPTH-1:0] i_entry_valid,
+    input logic        [PIECE_DEPTH-1:0] i_entry_done,
+    input piece_t                        i_entry_piece[PIECE_DEPTH],
+    input piece_idx_t                    i_head,
+    input piece_idx_t                    i_tail,
+    input piece_idx_t                    i_issue,
+    input logic        [      PIECE_W:0] i_count,
+    input logic                          i_out_valid,
+    input mem_access_t                   i_out,
+    input piece_idx_t                    i_out_index,
 
     // Shadow records
     input logic     [NUM_RECORDS-1:0] i_held,
-    input vcu_tag_t                   i_tag          [NUM_RECORDS],
+    input vcu_tag_t                   i_tag         [NUM_RECORDS],
     input logic     [NUM_RECORDS-1:0] i_dead,
     input logic     [NUM_RECORDS-1:0] i_retired,
     input logic     [NUM_RECORDS-1:0] i_issued_valid,
-    input logic     [   ELEM_W-1:0]   i_last_elem    [NUM_RECORDS],
-    input logic     [  FIELD_W-1:0]   i_last_field   [NUM_RECORDS],
+    input logic     [     ELEM_W-1:0] i_last_elem   [NUM_RECORDS],
+    input logic     [    FIELD_W-1:0] i_last_field  [NUM_RECORDS],
     input logic     [NUM_RECORDS-1:0] i_passed,
-    input logic     [NUM_RECORDS-1:0] i_shadow_older [NUM_RECORDS],
+    input logic     [NUM_RECORDS-1:0] i_shadow_older[NUM_RECORDS],
 
     output logic o_records_match,
     output logic o_order_consistent,
@@ -172,55 +171,77 @@ module avc_mau_inv_access
   end
 
   // Shape of the walking record
-  // The cursor rules below hold for one-field, unmasked, non-indexed records, which are the
-  // shapes of the access proofs.
+  // The cursor rules below hold for unmasked, non-indexed records, which are the shapes of the
+  // access proofs.
   mau_record_t walk_record;
   logic walk_contiguous;
   logic walk_simple;
   eew_e walk_eew;
+  logic [FIELD_W-1:0] walk_nf_m1;
+  logic [FIELD_W:0] walk_fields;
   logic [BLOCK_W:0] walk_size;
+  logic [BLOCK_W+1:0] walk_seg_bytes;
 
   always_comb begin
     walk_record = i_rec[i_walk_rec];
     walk_contiguous = walk_record.mem_mode == MEM_UNIT || walk_record.mem_mode == MEM_FOF
         || walk_record.mem_mode == MEM_WHOLE || walk_record.mem_mode == MEM_MASK;
     walk_eew = walk_record.mem_mode == MEM_MASK ? EEW_8 : walk_record.eew;
+    walk_nf_m1 = (walk_record.mem_mode == MEM_WHOLE || walk_record.mem_mode == MEM_MASK) ? '0
+        : walk_record.nf_m1;
+    walk_fields = (FIELD_W + 1)'(walk_nf_m1) + 1'b1;
     walk_size = (BLOCK_W + 1)'(1) << walk_eew;
-    walk_simple = !walk_record.masked && walk_record.mem_mode != MEM_INDEXED
-        && (walk_record.nf_m1 == '0 || walk_record.mem_mode == MEM_WHOLE
-        || walk_record.mem_mode == MEM_MASK);
+    walk_seg_bytes = (BLOCK_W + 2)'(walk_fields) << walk_eew;
+    walk_simple = !walk_record.masked && walk_record.mem_mode != MEM_INDEXED;
+  end
+
+  // Segment starts of the walking shape, from byte 0 of the aligned vector
+  logic [WALK_BYTES:0] shape_starts;
+
+  always_comb begin
+    shape_starts = '0;
+    for (int fields = 1; fields <= 2 ** FIELD_W; fields++) begin
+      for (int width = 0; width < 4; width++) begin
+        if (walk_nf_m1 == FIELD_W'(fields - 1) && walk_eew == eew_e'(width)) begin
+          for (int b = 0; b <= WALK_BYTES; b++) shape_starts[b] = (b % (fields << width)) == 0;
+        end
+      end
+    end
   end
 
   // Cursor of a simple walk
-  // A contiguous cursor sits on an element boundary, its remaining bytes are the elements left,
-  // it sees a segment start at every element boundary up to the end of its record, and that end
-  // lies inside the aligned byte vector.
+  // A contiguous cursor sits on a field boundary and its remaining bytes are the fields left.
+  // Its segment vector is the shape's starts placed at the record's base, which lies below the
+  // first block, and its segment word is that vector's slice at the cursor's word.
   logic walk_aligned;
-  logic seg_periodic;
-  int   walk_end;
+  int walk_position;
+  int walk_base;
+  int walk_end;
+  logic [SEG_VEC_W:0] seg_view;
+  logic [BLOCK_BYTES:0] seg_slice;
 
   always_comb begin
     walk_aligned = (i_walk_offset & BLOCK_W'(walk_size - 1'b1)) == '0;
-    walk_end = 32'(i_walk_word) * BLOCK_BYTES + 32'(i_walk_offset) + 32'(i_walk_remain);
-    seg_periodic = 1'b1;
-    for (int k = 1; k <= BLOCK_BYTES; k++) begin
-      if (k > int'(i_walk_offset) && k <= int'(i_walk_offset) + int'(i_walk_remain)
-          && i_walk_seg_word[k] != (((BLOCK_W + 1)'(k) & (walk_size - 1'b1)) == '0)) begin
-        seg_periodic = 1'b0;
-      end
-    end
-    for (int i = BLOCK_BYTES; i < SEG_VEC_W; i++) begin
-      if (i <= walk_end && i_walk_seg[i] != (((BLOCK_W + 1)'(i) & (walk_size - 1'b1)) == '0)) begin
-        seg_periodic = 1'b0;
-      end
+    walk_position = 32'(i_walk_word) * BLOCK_BYTES + 32'(i_walk_offset);
+    walk_base = walk_position - 32'(i_walk_cur_elem) * 32'(walk_seg_bytes)
+        - (32'(i_walk_cur_field) << walk_eew);
+    walk_end = walk_position + 32'(i_walk_remain);
+    seg_view = {1'b0, i_walk_seg};
+    seg_slice = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      if (i_walk_word == WORD_W'(w)) seg_slice = seg_view[w*BLOCK_BYTES+:BLOCK_BYTES+1];
     end
   end
 
   always_comb begin
     o_walk_cursor = 1'b1;
     if (i_walk_busy && i_walk_cur_valid && walk_simple && walk_contiguous && !i_walk_misaligned) begin
-      if (!(walk_aligned && i_walk_cur_field == '0 && seg_periodic && walk_end < SEG_VEC_W
-          && 32'(i_walk_remain) == (32'(walk_record.evl) - 32'(i_walk_cur_elem)) << walk_eew)) begin
+      if (!(walk_aligned && (FIELD_W + 1)'(i_walk_cur_field) < walk_fields
+          && 32'(i_walk_remain) == ((32'(walk_record.evl) - 32'(i_walk_cur_elem))
+          * 32'(walk_fields) - 32'(i_walk_cur_field)) << walk_eew
+          && walk_base >= 0 && walk_base < BLOCK_BYTES && walk_end < SEG_VEC_W
+          && i_walk_seg == SEG_VEC_W'(shape_starts) << walk_base
+          && i_walk_seg_word == seg_slice)) begin
         o_walk_cursor = 1'b0;
       end
     end
@@ -231,12 +252,15 @@ module avc_mau_inv_access
         || i_walk_gen_left != walk_record.evl - i_walk_gen_elem)) begin
       o_walk_cursor = 1'b0;
     end
-    if (i_walk_busy && i_walk_prep && walk_simple && walk_contiguous
-        && i_walk_prep_offset != REMAIN_W'(walk_record.vstart) << walk_eew) begin
+    if (i_walk_busy && i_walk_prep && walk_simple && walk_contiguous && 32'(i_walk_prep_offset)
+        != (32'(walk_record.vstart) * 32'(walk_fields)) << walk_eew) begin
       o_walk_cursor = 1'b0;
     end
     if (i_walk_busy && i_walk_cur_valid && walk_simple && !walk_contiguous) begin
-      if (!(i_walk_seg_off == '0 && VL_W'(i_walk_cur_elem) + 1'b1 == i_walk_gen_elem)) begin
+      if (!((i_walk_seg_off & SEG_OFF_W'(walk_size - 1'b1)) == '0
+          && 32'(i_walk_seg_off) < 32'(walk_seg_bytes)
+          && (i_walk_seg_off == '0 || i_walk_offset == '0)
+          && VL_W'(i_walk_cur_elem) + 1'b1 == i_walk_gen_elem)) begin
         o_walk_cursor = 1'b0;
       end
     end
@@ -245,7 +269,7 @@ module avc_mau_inv_access
   // The walk's next piece lies above every queued piece and the last access of its record
   key_t walk_key;
   key_t entry_key[PIECE_DEPTH];
-  key_t last_key[NUM_RECORDS];
+  key_t last_key [NUM_RECORDS];
 
   always_comb begin
     walk_key = {i_walk_piece.fault_elem, i_walk_piece.field};
