@@ -7,6 +7,9 @@ access_order: chk_access_order bmc
 access_kill: chk_access_kill bmc
 progress: chk_progress bmc_long
 cover: chk_cover cover
+finish: chk_finish bmc_finish
+finish_pdr: chk_finish prove_finish
+finish_cover: chk_finish cover_finish
 
 [options]
 vcd off
@@ -20,6 +23,11 @@ bmc_long: mode bmc
 bmc_long: depth 16
 cover: mode cover
 cover: depth 10
+bmc_finish: mode bmc
+bmc_finish: depth 24
+prove_finish: mode prove
+cover_finish: mode cover
+cover_finish: depth 12
 
 [engines]
 bmc: smtbmc bitwuzla
@@ -27,6 +35,9 @@ bmc_first: smtbmc bitwuzla
 bmc_short: smtbmc bitwuzla
 bmc_long: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+bmc_finish: smtbmc bitwuzla
+prove_finish: abc pdr
+cover_finish: smtbmc bitwuzla
 
 [script]
 chk_report_once: read_slang -D CHECK_REPORT_ONCE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
@@ -37,6 +48,7 @@ chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D A
 chk_access_kill: read_slang -D CHECK_ACCESS_KILL -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_progress: read_slang -D PROGRESS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_cover: read_slang -D COVER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_finish: read_slang -D FINISH -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 prep -flatten -top avc_mau_formal
 formalff -declockgate
 opt -full

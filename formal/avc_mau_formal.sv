@@ -7,7 +7,8 @@ module avc_mau_formal
 /* verilator lint_off VARHIDDEN */
 #(
     parameter int MAX_ELEMS  = 8,
-    parameter int STEP_BOUND = 8
+    parameter int STEP_BOUND = 8,
+    parameter int FINISH_ELEMS = 2
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -98,6 +99,9 @@ module avc_mau_formal
   logic access_limits;
   logic access_order;
   logic access_kill;
+  logic finish_env;
+  logic finish_in_time;
+  logic [NUM_RECORDS-1:0] finish_done;
 
   avc_mau_track #(
       .MAX_ELEMS(MAX_ELEMS)
@@ -145,7 +149,10 @@ module avc_mau_formal
       .o_report_cutoff     (report_cutoff),
       .o_access_limits     (access_limits),
       .o_access_order      (access_order),
-      .o_access_kill       (access_kill)
+      .o_access_kill       (access_kill),
+      .o_finish_env        (finish_env),
+      .o_finish_in_time    (finish_in_time),
+      .o_finish_done       (finish_done)
   );
 
   // Reset in the first cycle only
@@ -239,6 +246,19 @@ module avc_mau_formal
 `ifdef CHECK_ACCESS_KILL
   a_access_kill :
   assert property (@(posedge i_clk) !i_rst_n || access_kill);
+`endif
+
+`ifdef FINISH
+  // Conditions of the finish bound, short two-field instructions
+  assume property (@(posedge i_clk) !i_rst_n || finish_env);
+  assume property (@(posedge i_clk) !i_instr_valid || i_instr.evl <= VL_W'(FINISH_ELEMS));
+  assume property (@(posedge i_clk) !i_instr_valid || i_instr.nf_m1 <= FIELD_W'(1));
+
+  a_finish_in_time :
+  assert property (@(posedge i_clk) !i_rst_n || finish_in_time);
+
+  c_finish_done :
+  cover property (@(posedge i_clk) i_rst_n && finish_done != '0);
 `endif
 
 `ifdef COVER

@@ -56,6 +56,11 @@ module avc_mau_props
   logic access_limits;
   logic access_order;
   logic access_kill;
+  // verilator lint_off UNUSEDSIGNAL
+  logic finish_env;
+  // verilator lint_on UNUSEDSIGNAL
+  logic finish_in_time;
+  logic [NUM_RECORDS-1:0] finish_done;
 
   avc_mau_track u_track (
       .i_clk               (i_clk),
@@ -101,7 +106,10 @@ module avc_mau_props
       .o_report_cutoff     (report_cutoff),
       .o_access_limits     (access_limits),
       .o_access_order      (access_order),
-      .o_access_kill       (access_kill)
+      .o_access_kill       (access_kill),
+      .o_finish_env        (finish_env),
+      .o_finish_in_time    (finish_in_time),
+      .o_finish_done       (finish_done)
   );
 
   // Port rules that the proofs assume
@@ -135,5 +143,44 @@ module avc_mau_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access_order);
   a_access_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access_kill);
+  a_finish_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_in_time);
+
+  // Instructions finished under the conditions of the bound
+  c_finish_in_time :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) finish_done != '0);
+
+  // Count the instructions that met the bound's conditions, and the least slack
+  int finished_clean;
+  int least_slack = -1;
+  logic trace_finish;
+
+  initial trace_finish = $test$plusargs("FINISH_TRACE");
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        if (finish_done[r]) begin
+          int taken;
+          int slack;
+          taken = int'(u_track.finish_count_r[r]);
+          slack = int'(u_track.finish_bound_r[r]) - taken;
+          finished_clean <= finished_clean + 1;
+          if (least_slack < 0 || slack < least_slack) least_slack <= slack;
+          if (trace_finish) begin
+            $display("finish: tag %0d mode %0d nf %0d eew %0d vstart %0d evl %0d store %0d pieces %0d pages %0d took %0d bound %0d",
+                     u_track.tag_r[r], u_track.mode_r[r], u_track.fields_r[r], u_track.width_log2_r[r],
+                     u_track.vstart_r[r], u_track.evl_r[r], u_track.store_r[r], u_track.pieces_r[r],
+                     u_track.pages_r[r], taken, u_track.finish_bound_r[r]);
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("finish bound: %0d instructions finished under its conditions, least slack %0d cycles",
+             finished_clean, least_slack);
+  end
 
 endmodule

@@ -61,7 +61,12 @@ module avc_mau_track
     output logic o_report_cutoff,
     output logic o_access_limits,
     output logic o_access_order,
-    output logic o_access_kill
+    output logic o_access_kill,
+
+    // Finish bound
+    output logic o_finish_env,
+    output logic o_finish_in_time,
+    output logic [NUM_RECORDS-1:0] o_finish_done
 );
 
   localparam int OFFSET_W = 8;
@@ -78,11 +83,23 @@ module avc_mau_track
     return mode == MEM_UNIT || mode == MEM_FOF || mode == MEM_WHOLE || mode == MEM_MASK;
   endfunction
 
+  // Finish bound of a shape in cycles
+  // A lookup slot is held for 6 cycles from the walk of its first piece, so with fewer than 6
+  // slots every lookup may cost the walk the cycles that the slots lack.
+  localparam int SLOT_HOLD = 6;
+  localparam int LOOKUP_STALL = (SLOT_HOLD + NUM_LOOKUPS - 1) / NUM_LOOKUPS - 1;
+
+  function automatic logic [15:0] finish_bound(logic [15:0] pieces, logic [15:0] pages,
+                                               logic offset);
+    return 16'(SLOT_HOLD) + pieces + 16'(LOOKUP_STALL) * pages + (offset ? 16'd3 : 16'd0);
+  endfunction
+
   // Shadow records
   logic [NUM_RECORDS-1:0] held_r;
   vcu_tag_t tag_r[NUM_RECORDS];
   logic [NUM_RECORDS-1:0] store_r;
   logic [NUM_RECORDS-1:0] contiguous_r;
+  mem_mode_e mode_r[NUM_RECORDS];
   logic [1:0] width_log2_r[NUM_RECORDS];
   logic [FIELD_W:0] fields_r[NUM_RECORDS];
   logic [VL_W-1:0] vstart_r[NUM_RECORDS];
@@ -380,6 +397,7 @@ module avc_mau_track
           tag_r[r] <= i_instr.tag;
           store_r[r] <= i_instr.store;
           contiguous_r[r] <= contiguous(i_instr.mem_mode);
+          mode_r[r] <= i_instr.mem_mode;
           width_log2_r[r] <= i_instr.eew;
           fields_r[r] <= (FIELD_W + 1)'(i_instr.nf_m1) + 1'b1;
           vstart_r[r] <= VL_W'(i_instr.vstart);
@@ -400,6 +418,143 @@ module avc_mau_track
       end
     end
     instr_r <= i_instr;
+  end
+
+  // Finish bound
+  // A record counts the cycles from the later of its transfer and the finish of every record
+  // ahead of it. It is clean while every cycle since its transfer met the conditions of the bound,
+  // and a clean record must finish within the bound of its shape.
+  localparam int COUNT_W = 12;
+  localparam int SHAPE_W = 16;
+
+  logic [NUM_RECORDS-1:0] clean_r;
+  logic [NUM_RECORDS-1:0] last_done_r;
+  logic [NUM_RECORDS-1:0] finished_r;
+  logic [COUNT_W-1:0] finish_count_r[NUM_RECORDS];
+  logic [SHAPE_W-1:0] finish_bound_r[NUM_RECORDS];
+  logic [SHAPE_W-1:0] pieces_r[NUM_RECORDS];
+  logic [SHAPE_W-1:0] pages_r[NUM_RECORDS];
+
+  // Pieces and page lookups of the presented instruction
+  // Contiguous modes count the blocks and pages of their byte span. A strided segment counts
+  // the blocks of each segment, and every strided element or segment counts as a lookup of its
+  // own, plus one when it crosses a page.
+  logic [FIELD_W+1:0] seg_fields;
+  logic [6:0] seg_bytes;
+  logic [VL_W-1:0] elem_count;
+  logic [PAGE_W-1:0] span_low;
+  logic [SHAPE_W+5:0] span_bytes;
+  logic [SHAPE_W-1:0] instr_pieces;
+  logic [SHAPE_W-1:0] instr_pages;
+  logic [SHAPE_W-1:0] instr_bound;
+  logic instr_aligned;
+
+  always_comb begin
+    logic [PAGE_W-1:0] seg_low;
+    seg_fields = (i_instr.mem_mode == MEM_WHOLE || i_instr.mem_mode == MEM_MASK) ? (FIELD_W + 2)'(1)
+        : (FIELD_W + 2)'(i_instr.nf_m1) + 1'b1;
+    seg_bytes = 7'(seg_fields) << i_instr.eew;
+    elem_count = i_instr.evl - VL_W'(i_instr.vstart);
+    span_low = i_instr.base[PAGE_W-1:0] + PAGE_W'(i_instr.vstart * seg_bytes);
+    span_bytes = (SHAPE_W + 6)'(elem_count) * (SHAPE_W + 6)'(seg_bytes);
+    if (contiguous(i_instr.mem_mode)) begin
+      instr_pieces = SHAPE_W'(((SHAPE_W + 6)'(span_low[BLOCK_W-1:0]) + span_bytes - 1'b1) >> BLOCK_W)
+          + 1'b1;
+      instr_pages = SHAPE_W'(((SHAPE_W + 6)'(span_low) + span_bytes - 1'b1) >> PAGE_W) + 1'b1;
+    end else begin
+      instr_pieces = '0;
+      instr_pages = '0;
+      for (int e = 0; e < MAX_ELEMS; e++) begin
+        if (VL_W'(e) >= VL_W'(i_instr.vstart) && VL_W'(e) < i_instr.evl) begin
+          seg_low = i_instr.base[PAGE_W-1:0] + PAGE_W'(e) * i_instr.stride[PAGE_W-1:0];
+          instr_pieces = instr_pieces + SHAPE_W'(((BLOCK_W + 2)'(seg_low[BLOCK_W-1:0])
+              + (BLOCK_W + 2)'(seg_bytes) - 1'b1) >> BLOCK_W) + 1'b1;
+          instr_pages = instr_pages + SHAPE_W'(((PAGE_W + 1)'(seg_low) + (PAGE_W + 1)'(seg_bytes)
+              - 1'b1) >> PAGE_W) + 1'b1;
+        end
+      end
+    end
+    instr_aligned = (i_instr.base[2:0] & ((3'd1 << i_instr.eew) - 1'b1)) == '0
+        && (i_instr.mem_mode != MEM_STRIDED
+        || (i_instr.stride[2:0] & ((3'd1 << i_instr.eew) - 1'b1)) == '0);
+    instr_bound = finish_bound(instr_pieces, instr_pages, i_instr.vstart != '0);
+  end
+
+  // Conditions of the bound in this cycle
+  // Every request is taken and answered without a fault in the next cycle, memory takes every
+  // access, and no kill or stop arrives. A new record must be neither masked nor indexed, must
+  // be aligned and, for a store, must be released up to evl in its transfer cycle.
+  logic env_ok;
+  logic [NUM_RECORDS-1:0] shape_ok;
+
+  always_comb begin
+    env_ok = (!o_tlb_req_valid || i_tlb_req_ready)
+        && (owed_r == '0 || (i_tlb_rsp_valid && owed_r == (NUM_LOOKUPS'(1) << i_tlb_rsp.id)))
+        && (!i_tlb_rsp_valid || !i_tlb_rsp.fault) && (!o_mem_valid || i_mem_ready)
+        && !i_kill_valid && !ans_stops && !irq_stops;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      shape_ok[r] = !i_instr.masked && i_instr.mem_mode != MEM_INDEXED && instr_aligned
+          && (!i_instr.store || release_next[r] >= i_instr.evl);
+    end
+    o_finish_env = env_ok && (!i_alloc || shape_ok[i_alloc_rec]);
+  end
+
+  // Finish of each record after this cycle's reports and accesses
+  logic [NUM_RECORDS-1:0] finished_next;
+  logic [NUM_RECORDS-1:0] ahead_next;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      finished_next[r] = held_r[r] && !fresh[r] && (range_mask(vstart_r[r], evl_r[r] - 1'b1)
+          & ~(reported_r[r] | report_or[r])) == '0 && (last_done_r[r]
+          || (mem_transfer && access_rec == rec_idx_t'(r) && o_mem.last));
+    end
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      ahead_next[r] = 1'b0;
+      for (int s = 0; s < NUM_RECORDS; s++) begin
+        if (s != r && held_r[s] && !freed[s] && !finished_next[s]
+            && (fresh[r] || older_r[r][s])) begin
+          ahead_next[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_finish_in_time = 1'b1;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      if (valid[r] && clean_r[r] && !finished_r[r]
+          && SHAPE_W'(finish_count_r[r]) > finish_bound_r[r]) begin
+        o_finish_in_time = 1'b0;
+      end
+      o_finish_done[r] = valid[r] && clean_r[r] && !finished_r[r] && finished_next[r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clean_r <= '0;
+      last_done_r <= '0;
+      finished_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        if (fresh[r]) begin
+          clean_r[r] <= env_ok && shape_ok[r];
+          last_done_r[r] <= 1'b0;
+          finished_r[r] <= 1'b0;
+          finish_count_r[r] <= ahead_next[r] ? '0 : COUNT_W'(1);
+          finish_bound_r[r] <= instr_bound;
+          pieces_r[r] <= instr_pieces;
+          pages_r[r] <= instr_pages;
+        end else begin
+          if (!env_ok) clean_r[r] <= 1'b0;
+          if (mem_transfer && access_rec == rec_idx_t'(r) && o_mem.last) last_done_r[r] <= 1'b1;
+          finished_r[r] <= finished_next[r];
+          if (ahead_next[r]) finish_count_r[r] <= '0;
+          else if (finish_count_r[r] != '1) finish_count_r[r] <= finish_count_r[r] + 1'b1;
+        end
+      end
+    end
   end
 
 endmodule
