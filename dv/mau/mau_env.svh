@@ -24,6 +24,7 @@ class mau_env;
   logic [MAU_ERR_W-1:0] expected_errors = '0;
   logic [MAU_ERR_W-1:0] seen_errors = '0;
   bit trace;
+  int finish_clean;
 
   // The follower takes its VCU side from a real VCU
   function new(mau_test test, bit follower = 1'b0);
@@ -238,6 +239,7 @@ class mau_env;
     bit activity = 1'b0;
     if (trace) print(in, out);
     coverage.sample(this, in, out, probe);
+    if (probe.finish_clean === 1'b1) finish_clean++;
     if (in.rst_n !== 1'b1) begin
       if (reset_done && !in_reset) begin
         sb.resets++;

@@ -174,3 +174,53 @@ class mau_fig_kill_cutoff_test extends mau_random_kills_test;
              env.sb.window_reports, env.sb.kill_report_late);
   endfunction
 endclass
+
+// Loads under the finish bound's conditions, alone and back to back
+class mau_fig_finish_test extends mau_figure_test;
+  `mau_register_test(mau_fig_finish_test, "mau_fig_finish")
+
+  virtual function void setup(mau_env env);
+    super.setup(env);
+    env.knobs.store_pct = 0;
+    env.knobs.masked_pct = 0;
+    env.knobs.misalign_pct = 0;
+    env.knobs.weight_indexed = 0;
+    env.knobs.weight_unit = 4;
+    env.knobs.weight_strided = 4;
+    env.knobs.weight_fof = 1;
+    env.knobs.weight_whole = 1;
+    env.knobs.weight_mask = 1;
+    env.knobs.segment_pct = 40;
+    env.knobs.short_pct = 60;
+    env.knobs.vstart_pct = 20;
+    env.apply_knobs();
+  endfunction
+
+  virtual task run(mau_env env);
+    // Segments and elements each on a page of their own, the slowest shapes for the lookup slots
+    for (int round = 0; round < 12; round++) begin
+      mau_op ops[$];
+      int nf = round % 4 + 5;
+      eew_e eew = round < 8 ? EEW_64 : EEW_32;
+      logic [VA_W-1:0] base = 64'h4000_0000 + VA_W'(round * 40) * 4096 + VA_W'(4096 - (round % 3) * 8 - 8);
+      for (int i = 0; i <= round % 2; i++) begin
+        mau_op op = make(1'b0, MEM_STRIDED, eew, eew == EEW_64 ? 4 : 8, base + VA_W'(i * 20) * 4096, i == 0 ? nf : 1,
+                         64'd4096 + VA_W'((round % 3) * 8));
+        op.vstart = round % 3 == 2 ? 1 : 0;
+        ops.push_back(send(env, op));
+      end
+      foreach (ops[i]) wait_done(env, ops[i]);
+    end
+
+    // Random shapes in bursts of one to three
+    for (int round = 0; round < 150; round++) begin
+      mau_op ops[$];
+      int burst = urange(1, 3);
+      for (int i = 0; i < burst; i++) ops.push_back(env.send(env.random_op()));
+      foreach (ops[i]) wait_done(env, ops[i]);
+      if (round % 50 == 49) $display("cycle %0d: %0d rounds sent", env.cycle, round + 1);
+    end
+    $display("figure: %0d instructions finished under the finish bound's conditions", env.finish_clean);
+    env.sb.check(env.finish_clean > 0, "no instruction finished under the finish bound's conditions");
+  endtask
+endclass

@@ -45,6 +45,7 @@ typedef struct packed {
   logic queue_busy;
   logic slot_reuse;
   logic slot_reuse_done;
+  logic finish_clean;
 } mau_probe_t;
 
 // One memory access of the walk, as the reference model expects it

@@ -101,4 +101,5 @@ module tb_mau;
   assign probe.queue_busy = |dut.entry_valid;
   assign probe.slot_reuse = dut.u_xlate.use_slot && dut.u_xlate.hit;
   assign probe.slot_reuse_done = dut.u_xlate.done_r[dut.u_xlate.hit_id];
+  assign probe.finish_clean = |dut.u_props.finish_done;
 endmodule
