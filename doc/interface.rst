@@ -1996,6 +1996,69 @@ then the first index beat) when that beat comes later. For an instruction
 that needs both, the later of the two counts. An instruction with vstart > 0
 that needs the multiply adds 2 cycles.
 
+Finish time
+~~~~~~~~~~~
+
+An instruction has finished when every element of ``[vstart, evl)`` has been
+reported and its access with ``last`` set has transferred, so that every
+access of it has transferred. Its finish time is counted from its transfer or,
+when an earlier instruction is still held and has not finished, from the cycle
+in which the last such instruction finishes. With a count that starts in
+cycle t, the instruction finishes no later than cycle t + B, where
+
+  B = 6 + P + S * Q, plus 3 when vstart > 0
+
+with P the pieces and Q the lookups of the instruction from the table below,
+and S = ceil(6 / ``NUM_LOOKUPS``) - 1. S is 0 with the 8 lookup slots of this
+block and 2 in the proofs' reduced build with 2 slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Pieces P
+     - Lookups Q
+   * - Unit-stride, fault-only-first, whole-register, mask
+     - 32-byte blocks that hold a byte from element vstart, field 0, to the
+       end of element evl - 1
+     - 4 KiB pages that hold a byte of the same span
+   * - Strided without segments
+     - evl - vstart
+     - evl - vstart
+   * - Strided segments
+     - The sum over the segments of the 32-byte blocks that each segment
+       touches
+     - The sum over the segments of the pages that each segment touches
+
+The bound holds when, from the transfer of the instruction until it has
+finished, all of the following are true:
+
+- the TLB takes every request in the cycle in which it is presented and
+  answers each one without a fault in the cycle after it took it,
+- ``i_mem_ready`` is high in every cycle in which ``o_mem_valid`` is high,
+- no kill broadcast, trap or trim event, or interrupt accept that stops a
+  record arrives (retire records and release updates may),
+- the instruction is neither masked nor indexed, and its base, and for a
+  strided access its stride, is a multiple of the EEW in bytes,
+- a store is released up to evl in its transfer cycle, so its release limit
+  never holds an access.
+
+The terms come from the pipeline. The walk hands on one piece a cycle, and 6
+cycles cover the transfer to the first piece and the last piece to its access
+and report. A lookup slot is held for 6 cycles from the walk of the first
+piece on its page (request, answer, known, access, queue pop, slot free), so
+with fewer than 6 slots each lookup can hold up the walk by S cycles. The
+start-address multiply for vstart > 0 adds 3 cycles. A strided element is
+counted as a lookup of its own even when it shares a page with the one before,
+which only loosens the bound. For example, a strided load of 8 elements, each
+on a page of its own, finishes within 14 cycles in this block and within 30
+cycles in the reduced build.
+
+The assertion ``a_finish_in_time`` checks the bound in every simulation of the
+block, for each instruction whose environment met the conditions, and
+``make formal-mau`` checks it on the reduced build (see "Formal proofs",
+section "Memory address unit").
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
