@@ -455,7 +455,7 @@ module avc_mau_track
         : (FIELD_W + 2)'(i_instr.nf_m1) + 1'b1;
     seg_bytes = 7'(seg_fields) << i_instr.eew;
     elem_count = i_instr.evl - VL_W'(i_instr.vstart);
-    span_low = i_instr.base[PAGE_W-1:0] + PAGE_W'(i_instr.vstart * seg_bytes);
+    span_low = i_instr.base[PAGE_W-1:0] + PAGE_W'(i_instr.vstart) * PAGE_W'(seg_bytes);
     span_bytes = (SHAPE_W + 6)'(elem_count) * (SHAPE_W + 6)'(seg_bytes);
     if (contiguous(i_instr.mem_mode)) begin
       instr_pieces = SHAPE_W'(((SHAPE_W + 6)'(span_low[BLOCK_W-1:0]) + span_bytes - 1'b1) >> BLOCK_W)
