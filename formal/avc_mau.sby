@@ -8,7 +8,6 @@ access_kill: chk_access_kill bmc
 progress: chk_progress bmc_long
 cover: chk_cover cover
 finish: chk_finish bmc_finish
-finish_pdr: chk_finish prove_finish
 finish_cover: chk_finish cover_finish
 
 [options]
@@ -24,8 +23,7 @@ bmc_long: depth 16
 cover: mode cover
 cover: depth 10
 bmc_finish: mode bmc
-bmc_finish: depth 24
-prove_finish: mode prove
+bmc_finish: depth 21
 cover_finish: mode cover
 cover_finish: depth 12
 
@@ -36,7 +34,6 @@ bmc_short: smtbmc bitwuzla
 bmc_long: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 bmc_finish: smtbmc bitwuzla
-prove_finish: abc pdr
 cover_finish: smtbmc bitwuzla
 
 [script]

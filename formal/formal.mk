@@ -39,8 +39,11 @@ formal:
 	@echo "formal: every task passed$(if $(FORMAL_KNOWN), but the known issues ($(FORMAL_KNOWN)))"
 
 # Memory address unit proofs on its reduced build
-MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill progress cover
-MAU_FORMAL_TIMEOUT ?= 900
+MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill progress cover \
+  finish finish_cover
+# The finish task spends most of its 20-odd minutes in step 20, where its deepest bound can
+# first be overrun, so the run limit leaves room for it on a loaded machine
+MAU_FORMAL_TIMEOUT ?= 2700
 
 .PHONY: formal-mau
 
