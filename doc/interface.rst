@@ -2057,7 +2057,10 @@ cycles in the reduced build.
 The assertion ``a_finish_in_time`` checks the bound in every simulation of the
 block, for each instruction whose environment met the conditions, and
 ``make formal-mau`` checks it on the reduced build (see "Formal proofs",
-section "Memory address unit").
+section "Memory address unit"). Each simulation prints how many instructions
+met the conditions and the least slack between bound and finish. In
+``make test TESTS=tb_mau`` the least slack was 1 cycle, in the loads of the
+``mau_fig_finish`` test.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
