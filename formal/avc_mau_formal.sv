@@ -259,6 +259,8 @@ module avc_mau_formal
 
   c_finish_done :
   cover property (@(posedge i_clk) i_rst_n && finish_done != '0);
+  c_finish_store :
+  cover property (@(posedge i_clk) i_rst_n && o_mem_valid && i_mem_ready && o_mem.store && o_mem.last);
 `endif
 
 `ifdef COVER
