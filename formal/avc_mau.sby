@@ -7,6 +7,8 @@ access_order: chk_access_order prove_order
 access_kill: chk_access_kill prove_kill
 progress: chk_progress bmc_long
 cover: chk_cover cover
+finish: chk_finish bmc_finish
+finish_cover: chk_finish cover_finish
 
 [options]
 vcd off
@@ -24,6 +26,10 @@ prove_kill: mode prove
 prove_kill: depth 3
 cover: mode cover
 cover: depth 10
+bmc_finish: mode bmc
+bmc_finish: depth 21
+cover_finish: mode cover
+cover_finish: depth 12
 
 [engines]
 bmc: smtbmc bitwuzla
@@ -33,6 +39,8 @@ bmc_long: smtbmc bitwuzla
 prove_order: smtbmc bitwuzla
 prove_kill: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+bmc_finish: smtbmc bitwuzla
+cover_finish: smtbmc bitwuzla
 
 [script]
 chk_report_once: read_slang -D CHECK_REPORT_ONCE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
@@ -43,6 +51,7 @@ chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D A
 chk_access_kill: read_slang -D CHECK_ACCESS_KILL -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_formal.sv --top avc_mau_formal
 chk_progress: read_slang -D PROGRESS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_cover: read_slang -D COVER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_finish: read_slang -D FINISH -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 prep -flatten -top avc_mau_formal
 formalff -declockgate
 opt -full
