@@ -240,7 +240,7 @@ Each of these has a directed test of its own, listed with the rest in
 | RTL line and branch coverage | 90% | 99.8% of 947 lines and 97.0% of 266 branches, no exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 105 of 105 | `make coverage` |
 | Formal checks on the reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved | 7 of 7 pass as bounded checks, none unbounded: reports once (depth 9), reports complete up to the lowest fault, report cutoff, access order and kill cutoff (depth 12), access limits (depth 10), a step every 8 cycles (depth 16); about 3 minutes, and the VCU's six proofs about 2.5 more | `make formal` |
-| Mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 2 waived, 1 survivor (`m47`, a known issue) | `make mutants` |
+| Mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 1 proved equivalent from reset (`m47`), 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +16.7 ps | `make synth` |
 | Area, cells and flops before placement | none | 5,202.5 um2, 33,374 cells, 8,095 flops | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +65.5 ps and +34.4 ps | `make pnr-avc_mau` |
@@ -301,25 +301,15 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
 - Two MAU figure tests fail and are listed as known in `dv/tests.list`:
   `mau_fig_first_request_operands` and `tb_mau_walk first_request_indexed`
   (below).
-- Three interrupt runs pass in the simulator but fail in the coverage build,
-  whose Verilator random numbers give other stimulus for the same seeds. They
-  are marked `known-coverage` in `dv/tests.list`, which makes them known
-  issues in `make coverage` only.
-- In `irq_random_mix` seed 1 (cycle 43865) and `irq_faults_random` seed 1
-  (cycle 12310) the block decides a trap in the cycle of a flush that
-  suppresses it, and that cycle meets every other start condition. The block
-  starts the request one cycle later, as the start rule requires, but the
-  reference model leaves the suppressed decision out of the start rule and
-  expects the accept one cycle early.
-- In `irq_latency` seed 1, 323 of the 2,578 accepts behind arithmetic came
-  more than 12 cycles after the rise, the slowest 42 cycles. In each of them
-  no entry had retired since the last accept that was not idle and the oldest
-  entry, an arithmetic instruction, was neither resolved nor written, so the
-  request waited for the progress condition and the accept came 3 cycles
-  after the first cycle that met it. The specification reaches 12 cycles only
-  by taking the oldest instruction as resolved, and nothing requires the
-  scalar core to resolve it in time. The testbench's scalar core resolved it
-  up to 39 cycles after the rise.
+- The 12-cycle accept figure is counted from the first cycle in which the
+  oldest entry is resolved when that comes after the rise, as the
+  specification's "Progress and latency" states, because the block cannot stop
+  an unresolved entry again without breaking the progress rule. After an
+  accept that killed an unwritten head, the scalar core's own resolution time
+  then decides the latency: in the coverage build's `irq_latency` seed 1, 639
+  requests were raised behind an unresolved oldest entry and the slowest
+  accept came 42 cycles after the rise, 3 cycles after the resolution. The
+  test counted from the rise until its coverage-build run showed this.
 - Timing margins beyond the clock uncertainty are thin: +25.6 ps before
   placement and +21.9 ps at the slow corner after routing for the VCU (before
   placement on the path from `i_disp` to `o_disp_ready`), and +16.7 ps before
@@ -338,11 +328,6 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   instructions, and no finish time of an instruction is proved, only a step
   every 8 cycles. A 20-cycle finish bound was disproved by a legal long
   strided segment load (`formal/README.rst`).
-- MAU mutant `m47` (the walk's reset value of `gen_first_r`) survives every
-  test. The value looks unobservable, because it is read only while the walk
-  is idle in the first cycle after reset, which rewrites it, but the
-  equivalence proof fails on the changed reset value itself and no proof from
-  reset was run. `make mutants` reports it as a known survivor.
 - `mau_m2_kill_owed_lookup` passes only while the random stream of its seeds
   makes a retire record and a kill of one tag meet in one cycle. Any change to
   the order in which the MAU bench draws random numbers can make it fail.
