@@ -1,7 +1,7 @@
 [tasks]
 report_once: chk_report_once bmc_first
 report_complete: chk_report_complete bmc
-report_cutoff: chk_report_cutoff bmc
+report_cutoff: chk_report_cutoff induct
 access_limits: chk_access_limits bmc_short
 access_order: chk_access_order bmc
 access_kill: chk_access_kill bmc
@@ -18,6 +18,8 @@ bmc_short: mode bmc
 bmc_short: depth 10
 bmc_long: mode bmc
 bmc_long: depth 16
+induct: mode prove
+induct: depth 3
 cover: mode cover
 cover: depth 10
 
@@ -26,12 +28,13 @@ bmc: smtbmc bitwuzla
 bmc_first: smtbmc bitwuzla
 bmc_short: smtbmc bitwuzla
 bmc_long: smtbmc bitwuzla
+induct: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
 chk_report_once: read_slang -D CHECK_REPORT_ONCE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_report_complete: read_slang -D CHECK_REPORT_COMPLETE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
-chk_report_cutoff: read_slang -D CHECK_REPORT_CUTOFF -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
+chk_report_cutoff: read_slang -D CHECK_REPORT_CUTOFF -D REPORT_INVARIANTS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_report.sv avc_mau_formal.sv --top avc_mau_formal
 chk_access_limits: read_slang -D CHECK_ACCESS_LIMITS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_access_kill: read_slang -D CHECK_ACCESS_KILL -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
@@ -45,4 +48,5 @@ opt -full
 ../rtl
 asap7_icg_model.sv
 avc_mau_track.sv
+avc_mau_inv_report.sv
 avc_mau_formal.sv

@@ -228,6 +228,35 @@ module avc_mau_formal
   a_report_cutoff :
   assert property (@(posedge i_clk) !i_rst_n || report_cutoff);
 `endif
+`ifdef REPORT_INVARIANTS
+  // Invariants of the report tasks, proved with them
+  avc_mau_inv_report u_inv_report (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_held         (u_track.held_r),
+      .i_tag          (u_track.tag_r),
+      .i_retired      (u_track.retired_r),
+      .i_dead         (u_track.dead_r),
+      .i_stop_valid   (u_track.stop_valid_r),
+      .i_stop         (u_track.stop_r),
+      .i_rec          (dut.rec),
+      .i_rec_state    (dut.rec_state),
+      .i_rec_older    (dut.rec_older),
+      .i_walk_valid   (dut.walk_valid),
+      .i_walk_rec     (dut.walk_rec),
+      .i_walk_busy    (dut.u_walk.busy_r),
+      .i_walk_busy_rec(dut.u_walk.rec_r),
+      .i_queue_head   (dut.u_access.head_r),
+      .i_queue_tail   (dut.u_access.tail_r),
+      .i_queue_count  (dut.u_access.count_r),
+      .i_entry_valid  (dut.entry_valid),
+      .i_entry_piece  (dut.entry_piece),
+      .i_report_owed  (dut.report_owed),
+      .i_report_valid (dut.u_report.report_valid_r),
+      .i_report_rec   (dut.u_report.report_rec_r),
+      .i_report       (o_xlate)
+  );
+`endif
 `ifdef CHECK_ACCESS_LIMITS
   a_access_limits :
   assert property (@(posedge i_clk) !i_rst_n || access_limits);

@@ -1,3 +1,5 @@
 avc_mau_track.sv
 avc_mau_props.sv
 avc_mau_props_bind.sv
+avc_mau_inv_report.sv
+avc_mau_inv_report_bind.sv
