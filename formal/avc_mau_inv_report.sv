@@ -14,6 +14,7 @@ module avc_mau_inv_report
     input logic       [NUM_RECORDS-1:0] i_dead,
     input logic       [NUM_RECORDS-1:0] i_stop_valid,
     input logic       [    VL_W-1:0]    i_stop       [NUM_RECORDS],
+    input logic       [           1:0]    i_kill_age   [NUM_RECORDS],
 
     // Records of the block
     // verilator lint_off UNUSEDSIGNAL
@@ -23,6 +24,10 @@ module avc_mau_inv_report
     input logic        [NUM_RECORDS-1:0] i_rec_older[NUM_RECORDS],
     input logic                          i_walk_valid,
     input rec_idx_t                      i_walk_rec,
+
+    // Drain window
+    input logic [$clog2(KILL_DRAIN)-1:0] i_drain_count,
+    input logic [       NUM_ENTRIES-1:0] i_drain_mask,
 
     // Walk
     input logic     i_walk_busy,
@@ -47,6 +52,7 @@ module avc_mau_inv_report
 
     output logic o_shadow_matches,
     output logic o_order_total,
+    output logic o_tags_apart,
     output logic o_walk_held,
     output logic o_queue_held,
     output logic o_report_held
@@ -61,6 +67,29 @@ module avc_mau_inv_report
           && i_stop_valid[r] == i_rec_state[r].stop_valid
           && (!i_stop_valid[r] || i_stop[r] == i_rec_state[r].stop))) begin
         o_shadow_matches = 1'b0;
+      end
+    end
+  end
+
+  // One reporting record a tag
+  // A record killed in the last two cycles still takes reports, and the drain window keeps its
+  // tag from a new record until then.
+  logic [NUM_RECORDS-1:0] matchable;
+
+  always_comb begin
+    o_tags_apart = 1'b1;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      matchable[r] = i_rec_state[r].valid && !i_retired[r] && !i_stop_valid[r]
+          && (!i_dead[r] || i_kill_age[r] < 2);
+      if (i_rec_state[r].valid && i_dead[r] && i_kill_age[r] < 2
+          && !(32'(i_drain_count) + 32'(i_kill_age[r]) >= KILL_DRAIN - 1
+          && i_drain_mask[i_tag[r]])) begin
+        o_tags_apart = 1'b0;
+      end
+    end
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      for (int s = 0; s < NUM_RECORDS; s++) begin
+        if (r != s && matchable[r] && matchable[s] && i_tag[r] == i_tag[s]) o_tags_apart = 1'b0;
       end
     end
   end
@@ -125,6 +154,8 @@ module avc_mau_inv_report
   assert property (@(posedge i_clk) !i_rst_n || o_shadow_matches);
   a_order_total :
   assert property (@(posedge i_clk) !i_rst_n || o_order_total);
+  a_tags_apart :
+  assert property (@(posedge i_clk) !i_rst_n || o_tags_apart);
   a_walk_held :
   assert property (@(posedge i_clk) !i_rst_n || o_walk_held);
   a_queue_held :
