@@ -8,20 +8,20 @@ module avc_mau_inv_report
     input logic i_rst_n,
 
     // Shadow records
-    input logic       [NUM_RECORDS-1:0] i_held,
-    input vcu_tag_t                     i_tag        [NUM_RECORDS],
-    input logic       [NUM_RECORDS-1:0] i_retired,
-    input logic       [NUM_RECORDS-1:0] i_dead,
-    input logic       [NUM_RECORDS-1:0] i_stop_valid,
-    input logic       [    VL_W-1:0]    i_stop       [NUM_RECORDS],
-    input logic       [           1:0]    i_kill_age   [NUM_RECORDS],
+    input logic     [NUM_RECORDS-1:0] i_held,
+    input vcu_tag_t                   i_tag       [NUM_RECORDS],
+    input logic     [NUM_RECORDS-1:0] i_retired,
+    input logic     [NUM_RECORDS-1:0] i_dead,
+    input logic     [NUM_RECORDS-1:0] i_stop_valid,
+    input logic     [       VL_W-1:0] i_stop      [NUM_RECORDS],
+    input logic     [            1:0] i_kill_age  [NUM_RECORDS],
 
     // Records of the block
     // verilator lint_off UNUSEDSIGNAL
-    input mau_record_t                   i_rec      [NUM_RECORDS],
-    input rec_state_t                    i_rec_state[NUM_RECORDS],
+    input mau_record_t                   i_rec       [NUM_RECORDS],
+    input rec_state_t                    i_rec_state [NUM_RECORDS],
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [NUM_RECORDS-1:0] i_rec_older[NUM_RECORDS],
+    input logic        [NUM_RECORDS-1:0] i_rec_older [NUM_RECORDS],
     input logic                          i_walk_valid,
     input rec_idx_t                      i_walk_rec,
 
@@ -35,12 +35,12 @@ module avc_mau_inv_report
 
     // Piece queue
     // verilator lint_off UNUSEDSIGNAL
-    input piece_idx_t               i_queue_head,
-    input piece_idx_t               i_queue_tail,
-    input logic   [    PIECE_W:0]   i_queue_count,
-    input logic   [PIECE_DEPTH-1:0] i_entry_valid,
-    input piece_t                   i_entry_piece[PIECE_DEPTH],
-    input logic   [PIECE_DEPTH-1:0] i_report_owed,
+    input piece_idx_t                   i_queue_head,
+    input piece_idx_t                   i_queue_tail,
+    input logic       [      PIECE_W:0] i_queue_count,
+    input logic       [PIECE_DEPTH-1:0] i_entry_valid,
+    input piece_t                       i_entry_piece[PIECE_DEPTH],
+    input logic       [PIECE_DEPTH-1:0] i_report_owed,
     // verilator lint_on UNUSEDSIGNAL
 
     // Registered reports
