@@ -223,9 +223,12 @@ cycle on. Every test also has a cycle watchdog.
    * - Figures
      - ``mau_fig_streaming``, ``mau_fig_strided``, ``mau_fig_first_request``,
        ``mau_fig_first_request_operands``, ``mau_fig_known_page``,
-       ``mau_m6_gather_latency``, ``mau_fig_kill_cutoff``
+       ``mau_m6_gather_latency``, ``mau_fig_kill_cutoff``, ``mau_fig_finish``
      - The timing figures of the specification, printed by each test, which
-       fails when one is missed
+       fails when one is missed. ``mau_fig_finish`` runs loads and segment
+       shapes that hold the lookup slots long under the finish bound's
+       conditions, prints how many instructions met them and the least slack
+       to the bound, and fails when none met them
 
 ``tb_sys`` in ``dv/sys`` joins ``avc_vcu`` and ``avc_mau``. The VCU bench's
 scalar core, functional-unit and clock-gate models drive the VCU, the MAU's
