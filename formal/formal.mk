@@ -49,16 +49,24 @@ MAU_FORMAL_TIMEOUT ?= 2700
 
 formal: formal-mau
 
-# Run the memory address unit's tasks and print each task's result lines
+# Run the memory address unit's tasks, print each task's result lines, then judge each task by its
+# status file
+# The pipe hides the exit code of SymbiYosys, so a task without a PASS status fails the run here.
 formal-mau:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "formal: $(MAU_FORMAL_TASKS) on $(MAU_TOP) with NUM_RECORDS=2 NUM_LOOKUPS=2 PIECE_DEPTH=4 MAX_ELEMS=8"
-	cd formal && timeout $(MAU_FORMAL_TIMEOUT) sby -f -j $(FORMAL_JOBS) --prefix ../$(FORMAL_DIR)/avc_mau \
+	@rm -f $(foreach task,$(MAU_FORMAL_TASKS),$(FORMAL_DIR)/avc_mau_$(task)/status)
+	-cd formal && timeout $(MAU_FORMAL_TIMEOUT) sby -f -j $(FORMAL_JOBS) --prefix ../$(FORMAL_DIR)/avc_mau \
 	  avc_mau.sby $(MAU_FORMAL_TASKS) 2>&1 | tee ../$(FORMAL_DIR)/sby_mau.log \
 	  | grep --line-buffered -E 'summary: (Elapsed clock|engine_|successful|failed|counterexample|reached)|DONE|ERROR'
-	@for task in $(MAU_FORMAL_TASKS); do \
+	@failed=0; \
+	for task in $(MAU_FORMAL_TASKS); do \
 	  config=$(FORMAL_DIR)/avc_mau_$$task/config.sby; \
-	  echo "formal: $$task: $$(awk '/^\[/ { section = $$0 } section == "[options]" && NF { printf "%s ", $$0 } \
-	    section == "[engines]" && NF && !/^\[/ { printf "engine %s ", $$0 }' $$config)"; \
-	done
+	  status=$$(cut -d ' ' -f 1 $(FORMAL_DIR)/avc_mau_$$task/status 2> /dev/null || echo MISSING); \
+	  setup=$$(awk '/^\[/ { section = $$0 } section == "[options]" && NF && !/^\[/ { printf "%s ", $$0 } \
+	    section == "[engines]" && NF && !/^\[/ { printf "engine %s ", $$0 }' $$config 2> /dev/null); \
+	  echo "formal: $$task: $$status: $$setup"; \
+	  [ "$$status" = PASS ] || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: a memory address unit task failed, was not decided or did not finish"; exit 1; fi
 	@echo "formal: every memory address unit task passed"
