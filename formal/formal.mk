@@ -51,7 +51,7 @@ formal: formal-mau
 
 # Run the memory address unit's tasks, print each task's result lines, then judge each task by its
 # status file
-# The pipe hides the exit code of SymbiYosys, so a task without a PASS status fails the run here.
+# A task without a PASS status, such as one ended by the time-out, fails the run here.
 formal-mau:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "formal: $(MAU_FORMAL_TASKS) on $(MAU_TOP) with NUM_RECORDS=2 NUM_LOOKUPS=2 PIECE_DEPTH=4 MAX_ELEMS=8"
