@@ -232,6 +232,11 @@ module avc_mau_formal
   a_access_limits :
   assert property (@(posedge i_clk) !i_rst_n || access_limits);
 `endif
+`ifdef CHECK_LIMIT_PIPELINE
+`define AVC_MAU_INV_ACCESS
+`define AVC_MAU_INV_ORDER
+`define AVC_MAU_INV_LIMITS
+`endif
 `ifdef CHECK_ACCESS_ORDER
   a_access_order :
   assert property (@(posedge i_clk) !i_rst_n || access_order);
@@ -376,6 +381,57 @@ module avc_mau_formal
   assert property (@(posedge i_clk) !i_rst_n || younger_waits);
   a_passed_done :
   assert property (@(posedge i_clk) !i_rst_n || passed_done);
+`endif
+
+`ifdef AVC_MAU_INV_LIMITS
+  // Strengthen the limit induction
+  logic shadow_fields;
+  logic start_pending;
+  logic limit_pipeline;
+
+  avc_mau_inv_limits u_inv_limits (
+      .i_rec           (dut.rec),
+      .i_rec_state     (dut.rec_state),
+      .i_start_ready   (dut.u_records.start_ready_r),
+      .i_capture_valid (dut.u_intake.capture_valid_r),
+      .i_capture_rec   (dut.u_intake.capture_rec_r),
+      .i_product_valid (dut.u_intake.product_valid_r),
+      .i_product_rec   (dut.u_intake.product_rec_r),
+      .i_walk_busy     (dut.u_walk.busy_r),
+      .i_walk_rec      (dut.u_walk.rec_r),
+      .i_entry_valid   (dut.entry_valid),
+      .i_entry_piece   (dut.entry_piece),
+      .i_out_valid     (dut.u_access.out_valid_r),
+      .i_out           (dut.u_access.out_r),
+      .i_stop_offset   (dut.u_access.stop_offset_r),
+      .i_release_offset(dut.u_access.release_offset_r),
+      .i_stop_end      (dut.u_access.stop_end_r),
+      .i_release_end   (dut.u_access.release_end_r),
+      .i_stop_seen     (dut.u_access.stop_seen_r),
+      .i_stop_known    (dut.u_access.stop_known_r),
+      .i_release_seen  (dut.u_access.release_seen_r),
+      .i_release_known (dut.u_access.release_known_r),
+      .i_held          (u_track.held_r),
+      .i_store         (u_track.store_r),
+      .i_contiguous    (u_track.contiguous_r),
+      .i_width_log2    (u_track.width_log2_r),
+      .i_fields        (u_track.fields_r),
+      .i_vstart        (u_track.vstart_r),
+      .i_evl           (u_track.evl_r),
+      .i_stop_valid    (u_track.stop_valid_r),
+      .i_stop          (u_track.stop_r),
+      .i_release       (u_track.release_r),
+      .o_shadow_fields (shadow_fields),
+      .o_start_pending (start_pending),
+      .o_limit_pipeline(limit_pipeline)
+  );
+
+  a_shadow_fields :
+  assert property (@(posedge i_clk) !i_rst_n || shadow_fields);
+  a_start_pending :
+  assert property (@(posedge i_clk) !i_rst_n || start_pending);
+  a_limit_pipeline :
+  assert property (@(posedge i_clk) !i_rst_n || limit_pipeline);
 `endif
 
 `ifdef COVER

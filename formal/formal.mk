@@ -39,7 +39,7 @@ formal:
 	@echo "formal: every task passed$(if $(FORMAL_KNOWN), but the known issues ($(FORMAL_KNOWN)))"
 
 # Memory address unit proofs on its reduced build
-MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill progress cover
+MAU_FORMAL_TASKS ?= report_once report_complete report_cutoff access_limits access_order access_kill limit_pipeline progress cover
 MAU_FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal-mau
