@@ -6,6 +6,7 @@ access_limits: chk_access_limits bmc_short
 access_order: chk_access_order prove_order
 access_kill: chk_access_kill prove_kill
 limit_pipeline: chk_limit_pipeline prove_pipeline
+access_within: chk_access_within prove_within
 progress: chk_progress bmc_long
 cover: chk_cover cover
 
@@ -25,6 +26,8 @@ prove_kill: mode prove
 prove_kill: depth 3
 prove_pipeline: mode prove
 prove_pipeline: depth 3
+prove_within: mode prove
+prove_within: depth 3
 cover: mode cover
 cover: depth 10
 
@@ -36,6 +39,7 @@ bmc_long: smtbmc bitwuzla
 prove_order: smtbmc bitwuzla
 prove_kill: smtbmc bitwuzla
 prove_pipeline: smtbmc bitwuzla
+prove_within: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
@@ -46,6 +50,7 @@ chk_access_limits: read_slang -D CHECK_ACCESS_LIMITS -D AVC_MAU_NUM_RECORDS=2 -D
 chk_access_order: read_slang -D CHECK_ACCESS_ORDER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_formal.sv --top avc_mau_formal
 chk_access_kill: read_slang -D CHECK_ACCESS_KILL -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_formal.sv --top avc_mau_formal
 chk_limit_pipeline: read_slang -D CHECK_LIMIT_PIPELINE -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_inv_limits.sv avc_mau_formal.sv --top avc_mau_formal
+chk_access_within: read_slang -D CHECK_ACCESS_WITHIN -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_inv_access.sv avc_mau_inv_limits.sv avc_mau_formal.sv --top avc_mau_formal
 chk_progress: read_slang -D PROGRESS -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 chk_cover: read_slang -D COVER -D AVC_MAU_NUM_RECORDS=2 -D AVC_MAU_NUM_LOOKUPS=2 -D AVC_MAU_PIECE_DEPTH=4 --no-implicit-memories --unroll-limit=100000 -F rtl/avc_mau.f asap7_icg_model.sv avc_mau_track.sv avc_mau_formal.sv --top avc_mau_formal
 prep -flatten -top avc_mau_formal

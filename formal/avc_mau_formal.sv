@@ -237,6 +237,13 @@ module avc_mau_formal
 `define AVC_MAU_INV_ORDER
 `define AVC_MAU_INV_LIMITS
 `endif
+`ifdef CHECK_ACCESS_WITHIN
+  a_access_within :
+  assert property (@(posedge i_clk) !i_rst_n || u_track.access_within);
+`define AVC_MAU_INV_ACCESS
+`define AVC_MAU_INV_ORDER
+`define AVC_MAU_INV_LIMITS
+`endif
 `ifdef CHECK_ACCESS_ORDER
   a_access_order :
   assert property (@(posedge i_clk) !i_rst_n || access_order);
@@ -388,6 +395,9 @@ module avc_mau_formal
   logic shadow_fields;
   logic start_pending;
   logic limit_pipeline;
+  logic walk_address;
+  logic piece_offsets;
+  logic out_bounds;
 
   avc_mau_inv_limits u_inv_limits (
       .i_rec           (dut.rec),
@@ -399,7 +409,15 @@ module avc_mau_formal
       .i_product_rec   (dut.u_intake.product_rec_r),
       .i_walk_busy     (dut.u_walk.busy_r),
       .i_walk_rec      (dut.u_walk.rec_r),
+      .i_walk_cur_valid(dut.u_walk.cur_valid_r),
+      .i_walk_misaligned(dut.u_walk.misaligned_r),
+      .i_walk_addr     (dut.u_walk.cur_addr_r),
+      .i_walk_cur_elem (dut.u_walk.cur_elem_r),
+      .i_walk_cur_field(dut.u_walk.cur_field_r),
+      .i_walk_gen_elem (dut.u_walk.gen_elem_r),
+      .i_walk_piece    (dut.u_walk.piece),
       .i_entry_valid   (dut.entry_valid),
+      .i_entry_done    (dut.u_access.done_r),
       .i_entry_piece   (dut.entry_piece),
       .i_out_valid     (dut.u_access.out_valid_r),
       .i_out           (dut.u_access.out_r),
@@ -421,9 +439,13 @@ module avc_mau_formal
       .i_stop_valid    (u_track.stop_valid_r),
       .i_stop          (u_track.stop_r),
       .i_release       (u_track.release_r),
+      .i_access_hi     (u_track.access_hi),
       .o_shadow_fields (shadow_fields),
       .o_start_pending (start_pending),
-      .o_limit_pipeline(limit_pipeline)
+      .o_limit_pipeline(limit_pipeline),
+      .o_walk_address  (walk_address),
+      .o_piece_offsets (piece_offsets),
+      .o_out_bounds    (out_bounds)
   );
 
   a_shadow_fields :
@@ -432,6 +454,14 @@ module avc_mau_formal
   assert property (@(posedge i_clk) !i_rst_n || start_pending);
   a_limit_pipeline :
   assert property (@(posedge i_clk) !i_rst_n || limit_pipeline);
+`ifdef CHECK_ACCESS_WITHIN
+  a_walk_address :
+  assert property (@(posedge i_clk) !i_rst_n || walk_address);
+  a_piece_offsets :
+  assert property (@(posedge i_clk) !i_rst_n || piece_offsets);
+  a_out_bounds :
+  assert property (@(posedge i_clk) !i_rst_n || out_bounds);
+`endif
 `endif
 
 `ifdef COVER

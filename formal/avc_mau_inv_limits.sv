@@ -18,9 +18,17 @@ module avc_mau_inv_limits
     // Walk
     input logic                  i_walk_busy,
     input rec_idx_t              i_walk_rec,
+    input logic                  i_walk_cur_valid,
+    input logic                  i_walk_misaligned,
+    input vaddr_t                i_walk_addr,
+    input logic     [ELEM_W-1:0] i_walk_cur_elem,
+    input logic     [FIELD_W-1:0] i_walk_cur_field,
+    input logic     [  VL_W-1:0] i_walk_gen_elem,
+    input piece_t                i_walk_piece,
 
     // Piece queue and access register
     input logic        [PIECE_DEPTH-1:0] i_entry_valid,
+    input logic        [PIECE_DEPTH-1:0] i_entry_done,
     input piece_t                        i_entry_piece   [PIECE_DEPTH],
     input logic                          i_out_valid,
     input mem_access_t                   i_out,
@@ -46,10 +54,14 @@ module avc_mau_inv_limits
     input logic [NUM_RECORDS-1:0] i_stop_valid,
     input logic [       VL_W-1:0] i_stop     [NUM_RECORDS],
     input logic [       VL_W-1:0] i_release  [NUM_RECORDS],
+    input logic [       ELEM_W:0] i_access_hi,
 
     output logic o_shadow_fields,
     output logic o_start_pending,
-    output logic o_limit_pipeline
+    output logic o_limit_pipeline,
+    output logic o_walk_address,
+    output logic o_piece_offsets,
+    output logic o_out_bounds
 );
 
   typedef logic signed [15:0] offset_t;
@@ -87,6 +99,13 @@ module avc_mau_inv_limits
     logic [VL_W-1:0] count;
     count = limit > VL_W'(record.vstart) ? limit - VL_W'(record.vstart) : '0;
     return span(offset_t'(count), record);
+  endfunction
+
+  // Byte offset of a field from the record start
+  function automatic offset_t field_offset(mau_record_t record, logic [ELEM_W-1:0] elem,
+                                           logic [FIELD_W-1:0] field);
+    return span(offset_t'(elem) - offset_t'(record.vstart), record)
+        + (offset_t'(field) <<< shape_width(record));
   endfunction
 
   // Records with work in the walk, the queue or the access register
@@ -164,5 +183,79 @@ module avc_mau_inv_limits
       end
     end
   end
+
+  // Byte offsets of a piece from its record start
+  // The rules hold for unmasked, non-indexed records, which are the shapes of the access proofs.
+  function automatic logic piece_fits(piece_t piece, mau_record_t record);
+    logic [1:0] width;
+    offset_t distance;
+    logic [BLOCK_W-1:0] byte_lo;
+    logic [BLOCK_W-1:0] byte_hi;
+    logic fits;
+    width = shape_width(record);
+    distance = offset_t'({piece.block[15-BLOCK_W:0], BLOCK_W'(0)}) - offset_t'(record.start[15:0]);
+    byte_lo = '0;
+    byte_hi = '0;
+    for (int b = BLOCK_BYTES - 1; b >= 0; b--) if (piece.bytes[b]) byte_lo = BLOCK_W'(b);
+    for (int b = 0; b < BLOCK_BYTES; b++) if (piece.bytes[b]) byte_hi = BLOCK_W'(b);
+    fits = piece.store == record.store;
+    if (piece.lookup && !record.masked && record.mem_mode != MEM_INDEXED) begin
+      if (contiguous(record.mem_mode)) begin
+        if (!(piece.bytes != '0 && VL_W'(piece.fault_elem) >= VL_W'(record.vstart)
+            && (FIELD_W + 1)'(piece.field) < shape_fields(record)
+            && (record.start[2:0] & ((3'd1 << width) - 3'd1)) == '0
+            && distance + offset_t'(byte_lo) == field_offset(record, piece.fault_elem, piece.field)
+            && distance + offset_t'(byte_hi) < limit_offset(record, record.evl))) begin
+          fits = 1'b0;
+        end
+      end else if (!(VL_W'(piece.fault_elem) < record.evl
+          && VL_W'(piece.fault_elem) >= VL_W'(record.vstart))) begin
+        fits = 1'b0;
+      end
+    end
+    return fits;
+  endfunction
+
+  // Contiguous walk cursor against the record start
+  mau_record_t walk_record;
+
+  assign walk_record = i_rec[i_walk_rec];
+
+  always_comb begin
+    o_walk_address = 1'b1;
+    if (i_walk_busy && !walk_record.masked && walk_record.mem_mode != MEM_INDEXED
+        && ((i_walk_cur_valid && VL_W'(i_walk_cur_elem) < VL_W'(walk_record.vstart))
+        || (!contiguous(walk_record.mem_mode) && i_walk_gen_elem < VL_W'(walk_record.vstart)))) begin
+      o_walk_address = 1'b0;
+    end
+    if (i_walk_busy && i_walk_cur_valid && !walk_record.masked
+        && walk_record.mem_mode != MEM_INDEXED && contiguous(walk_record.mem_mode)
+        && !i_walk_misaligned) begin
+      if (offset_t'(i_walk_addr[15:0] - walk_record.start[15:0])
+          != field_offset(walk_record, i_walk_cur_elem, i_walk_cur_field)) begin
+        o_walk_address = 1'b0;
+      end
+    end
+  end
+
+  // Walk piece and queued pieces still to leave
+  logic walk_fits;
+  logic [PIECE_DEPTH-1:0] entry_fits;
+
+  always_comb begin
+    walk_fits = !(i_walk_busy && i_walk_cur_valid) || piece_fits(i_walk_piece, walk_record);
+    for (int e = 0; e < PIECE_DEPTH; e++) begin
+      entry_fits[e] = !i_entry_valid[e] || i_entry_done[e]
+          || piece_fits(i_entry_piece[e], i_rec[i_entry_piece[e].rec]);
+    end
+  end
+
+  assign o_piece_offsets = walk_fits && entry_fits == '1;
+
+  // The held access keeps the limits even in the cycle that a stop withdraws it
+  assign o_out_bounds = !i_out_valid || (i_out.store == i_store[i_out.rec]
+      && i_access_hi < (ELEM_W + 1)'(i_evl[i_out.rec])
+      && (!i_stop_valid[i_out.rec] || i_access_hi < (ELEM_W + 1)'(i_stop[i_out.rec]))
+      && (!i_store[i_out.rec] || i_access_hi < (ELEM_W + 1)'(i_release[i_out.rec])));
 
 endmodule

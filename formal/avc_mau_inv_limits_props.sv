@@ -16,22 +16,30 @@ module avc_mau_inv_limits_props
     input logic     i_product_valid,
     input rec_idx_t i_product_rec,
 
-    input logic     i_walk_busy,
-    input rec_idx_t i_walk_rec,
+    input logic                   i_walk_busy,
+    input rec_idx_t               i_walk_rec,
+    input logic                   i_walk_cur_valid,
+    input logic                   i_walk_misaligned,
+    input vaddr_t                 i_walk_addr,
+    input logic     [ ELEM_W-1:0] i_walk_cur_elem,
+    input logic     [FIELD_W-1:0] i_walk_cur_field,
+    input logic     [   VL_W-1:0] i_walk_gen_elem,
+    input piece_t                 i_walk_piece,
 
     input logic        [PIECE_DEPTH-1:0] i_entry_valid,
+    input logic        [PIECE_DEPTH-1:0] i_entry_done,
     input piece_t                        i_entry_piece[PIECE_DEPTH],
     input logic                          i_out_valid,
     input mem_access_t                   i_out,
 
-    input logic signed [           15:0] i_stop_offset   [NUM_RECORDS],
-    input logic signed [           15:0] i_release_offset[NUM_RECORDS],
-    input logic signed [           15:0] i_stop_end      [NUM_RECORDS],
-    input logic signed [           15:0] i_release_end   [NUM_RECORDS],
-    input logic        [NUM_RECORDS-1:0] i_stop_seen,
-    input logic        [NUM_RECORDS-1:0] i_stop_known,
-    input logic        [NUM_RECORDS-1:0] i_release_seen,
-    input logic        [NUM_RECORDS-1:0] i_release_known,
+    input logic signed [15:0] i_stop_offset   [NUM_RECORDS],
+    input logic signed [15:0] i_release_offset[NUM_RECORDS],
+    input logic signed [15:0] i_stop_end      [NUM_RECORDS],
+    input logic signed [15:0] i_release_end   [NUM_RECORDS],
+    input logic [NUM_RECORDS-1:0] i_stop_seen,
+    input logic [NUM_RECORDS-1:0] i_stop_known,
+    input logic [NUM_RECORDS-1:0] i_release_seen,
+    input logic [NUM_RECORDS-1:0] i_release_known,
 
     input logic [NUM_RECORDS-1:0] i_held,
     input logic [NUM_RECORDS-1:0] i_store,
@@ -42,12 +50,16 @@ module avc_mau_inv_limits_props
     input logic [       VL_W-1:0] i_evl       [NUM_RECORDS],
     input logic [NUM_RECORDS-1:0] i_stop_valid,
     input logic [       VL_W-1:0] i_stop      [NUM_RECORDS],
-    input logic [       VL_W-1:0] i_release   [NUM_RECORDS]
+    input logic [       VL_W-1:0] i_release   [NUM_RECORDS],
+    input logic [       ELEM_W:0] i_access_hi
 );
 
   logic shadow_fields;
   logic start_pending;
   logic limit_pipeline;
+  logic walk_address;
+  logic piece_offsets;
+  logic out_bounds;
 
   avc_mau_inv_limits u_inv_limits (
       .i_rec           (i_rec),
@@ -59,7 +71,15 @@ module avc_mau_inv_limits_props
       .i_product_rec   (i_product_rec),
       .i_walk_busy     (i_walk_busy),
       .i_walk_rec      (i_walk_rec),
+      .i_walk_cur_valid(i_walk_cur_valid),
+      .i_walk_misaligned(i_walk_misaligned),
+      .i_walk_addr     (i_walk_addr),
+      .i_walk_cur_elem (i_walk_cur_elem),
+      .i_walk_cur_field(i_walk_cur_field),
+      .i_walk_gen_elem (i_walk_gen_elem),
+      .i_walk_piece    (i_walk_piece),
       .i_entry_valid   (i_entry_valid),
+      .i_entry_done    (i_entry_done),
       .i_entry_piece   (i_entry_piece),
       .i_out_valid     (i_out_valid),
       .i_out           (i_out),
@@ -81,9 +101,13 @@ module avc_mau_inv_limits_props
       .i_stop_valid    (i_stop_valid),
       .i_stop          (i_stop),
       .i_release       (i_release),
+      .i_access_hi     (i_access_hi),
       .o_shadow_fields (shadow_fields),
       .o_start_pending (start_pending),
-      .o_limit_pipeline(limit_pipeline)
+      .o_limit_pipeline(limit_pipeline),
+      .o_walk_address  (walk_address),
+      .o_piece_offsets (piece_offsets),
+      .o_out_bounds    (out_bounds)
   );
 
   // Invariants that the limit proof asserts
@@ -93,5 +117,11 @@ module avc_mau_inv_limits_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_pending);
   a_limit_pipeline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) limit_pipeline);
+  a_walk_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_address);
+  a_piece_offsets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) piece_offsets);
+  a_out_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_bounds);
 
 endmodule

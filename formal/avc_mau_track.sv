@@ -253,23 +253,29 @@ module avc_mau_track
   end
 
   // Access checks
+  // The limits split into the instruction's own bounds and the reported faults, so that the
+  // bounds can be proved on their own.
   logic mem_transfer;
+  logic access_within;
+  logic access_below_fault;
 
   assign mem_transfer = o_mem_valid && i_mem_ready;
 
   always_comb begin
     o_access_kill = !o_mem_valid || (valid[access_rec] && !dead_r[access_rec]
         && !kill_hit[access_rec]);
-    o_access_limits = !o_mem_valid || (access_hi < (ELEM_W + 1)'(evl_r[access_rec])
+    access_within = !o_mem_valid || (access_hi < (ELEM_W + 1)'(evl_r[access_rec])
         && (!stop_valid_r[access_rec] || access_hi < (ELEM_W + 1)'(stop_r[access_rec]))
-        && (!store_r[access_rec] || access_hi < (ELEM_W + 1)'(release_r[access_rec]))
-        && (!fault_valid_r[access_rec] || access_hi <= (ELEM_W + 1)'(fault_lo_r[access_rec])));
+        && (!store_r[access_rec] || access_hi < (ELEM_W + 1)'(release_r[access_rec])));
+    access_below_fault = !o_mem_valid || !fault_valid_r[access_rec]
+        || access_hi <= (ELEM_W + 1)'(fault_lo_r[access_rec]);
     for (int r = 0; r < NUM_RECORDS; r++) begin
       if (valid[r] && issued_valid_r[r] && fault_valid_r[r]
           && issued_hi_r[r] > (ELEM_W + 1)'(fault_lo_r[r])) begin
-        o_access_limits = 1'b0;
+        access_below_fault = 1'b0;
       end
     end
+    o_access_limits = access_within && access_below_fault;
     o_access_order = !mem_transfer || (!passed_r[access_rec] && (!issued_valid_r[access_rec]
         || {o_mem.elem, o_mem.field} > {last_elem_r[access_rec], last_field_r[access_rec]}));
   end
