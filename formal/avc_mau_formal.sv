@@ -271,6 +271,18 @@ module avc_mau_formal
   a_access_limits :
   assert property (@(posedge i_clk) !i_rst_n || access_limits);
 `endif
+`ifdef CHECK_LIMIT_PIPELINE
+`define AVC_MAU_INV_ACCESS
+`define AVC_MAU_INV_ORDER
+`define AVC_MAU_INV_LIMITS
+`endif
+`ifdef CHECK_ACCESS_WITHIN
+  a_access_within :
+  assert property (@(posedge i_clk) !i_rst_n || u_track.access_within);
+`define AVC_MAU_INV_ACCESS
+`define AVC_MAU_INV_ORDER
+`define AVC_MAU_INV_LIMITS
+`endif
 `ifdef CHECK_ACCESS_ORDER
   a_access_order :
   assert property (@(posedge i_clk) !i_rst_n || access_order);
@@ -430,6 +442,80 @@ module avc_mau_formal
   cover property (@(posedge i_clk) i_rst_n && finish_done != '0);
   c_finish_store :
   cover property (@(posedge i_clk) i_rst_n && o_mem_valid && i_mem_ready && o_mem.store && o_mem.last);
+`endif
+
+`ifdef AVC_MAU_INV_LIMITS
+  // Strengthen the limit induction
+  logic shadow_fields;
+  logic start_pending;
+  logic limit_pipeline;
+  logic walk_address;
+  logic piece_offsets;
+  logic out_bounds;
+
+  avc_mau_inv_limits u_inv_limits (
+      .i_rec           (dut.rec),
+      .i_rec_state     (dut.rec_state),
+      .i_start_ready   (dut.u_records.start_ready_r),
+      .i_capture_valid (dut.u_intake.capture_valid_r),
+      .i_capture_rec   (dut.u_intake.capture_rec_r),
+      .i_product_valid (dut.u_intake.product_valid_r),
+      .i_product_rec   (dut.u_intake.product_rec_r),
+      .i_walk_busy     (dut.u_walk.busy_r),
+      .i_walk_rec      (dut.u_walk.rec_r),
+      .i_walk_cur_valid(dut.u_walk.cur_valid_r),
+      .i_walk_misaligned(dut.u_walk.misaligned_r),
+      .i_walk_addr     (dut.u_walk.cur_addr_r),
+      .i_walk_cur_elem (dut.u_walk.cur_elem_r),
+      .i_walk_cur_field(dut.u_walk.cur_field_r),
+      .i_walk_gen_elem (dut.u_walk.gen_elem_r),
+      .i_walk_piece    (dut.u_walk.piece),
+      .i_entry_valid   (dut.entry_valid),
+      .i_entry_done    (dut.u_access.done_r),
+      .i_entry_piece   (dut.entry_piece),
+      .i_out_valid     (dut.u_access.out_valid_r),
+      .i_out           (dut.u_access.out_r),
+      .i_stop_offset   (dut.u_access.stop_offset_r),
+      .i_release_offset(dut.u_access.release_offset_r),
+      .i_stop_end      (dut.u_access.stop_end_r),
+      .i_release_end   (dut.u_access.release_end_r),
+      .i_stop_seen     (dut.u_access.stop_seen_r),
+      .i_stop_known    (dut.u_access.stop_known_r),
+      .i_release_seen  (dut.u_access.release_seen_r),
+      .i_release_known (dut.u_access.release_known_r),
+      .i_held          (u_track.held_r),
+      .i_store         (u_track.store_r),
+      .i_contiguous    (u_track.contiguous_r),
+      .i_width_log2    (u_track.width_log2_r),
+      .i_fields        (u_track.fields_r),
+      .i_vstart        (u_track.vstart_r),
+      .i_evl           (u_track.evl_r),
+      .i_stop_valid    (u_track.stop_valid_r),
+      .i_stop          (u_track.stop_r),
+      .i_release       (u_track.release_r),
+      .i_access_hi     (u_track.access_hi),
+      .o_shadow_fields (shadow_fields),
+      .o_start_pending (start_pending),
+      .o_limit_pipeline(limit_pipeline),
+      .o_walk_address  (walk_address),
+      .o_piece_offsets (piece_offsets),
+      .o_out_bounds    (out_bounds)
+  );
+
+  a_shadow_fields :
+  assert property (@(posedge i_clk) !i_rst_n || shadow_fields);
+  a_start_pending :
+  assert property (@(posedge i_clk) !i_rst_n || start_pending);
+  a_limit_pipeline :
+  assert property (@(posedge i_clk) !i_rst_n || limit_pipeline);
+`ifdef CHECK_ACCESS_WITHIN
+  a_walk_address :
+  assert property (@(posedge i_clk) !i_rst_n || walk_address);
+  a_piece_offsets :
+  assert property (@(posedge i_clk) !i_rst_n || piece_offsets);
+  a_out_bounds :
+  assert property (@(posedge i_clk) !i_rst_n || out_bounds);
+`endif
 `endif
 
 `ifdef COVER
