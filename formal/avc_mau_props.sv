@@ -159,14 +159,18 @@ module avc_mau_props
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
+      int count;
+      int least;
+      count = finished_clean;
+      least = least_slack;
       for (int r = 0; r < NUM_RECORDS; r++) begin
         if (finish_done[r]) begin
           int taken;
           int slack;
           taken = int'(u_track.finish_count_r[r]);
           slack = int'(u_track.finish_bound_r[r]) - taken;
-          finished_clean <= finished_clean + 1;
-          if (least_slack < 0 || slack < least_slack) least_slack <= slack;
+          count++;
+          if (least < 0 || slack < least) least = slack;
           if (trace_finish) begin
             $display("finish: tag %0d mode %0d nf %0d eew %0d vstart %0d evl %0d store %0d pieces %0d pages %0d took %0d bound %0d",
                      u_track.tag_r[r], u_track.mode_r[r], u_track.fields_r[r], u_track.width_log2_r[r],
@@ -175,12 +179,16 @@ module avc_mau_props
           end
         end
       end
+      finished_clean <= count;
+      least_slack <= least;
     end
   end
 
   final begin
-    $display("finish bound: %0d instructions finished under its conditions, least slack %0d cycles",
-             finished_clean, least_slack);
+    if (finished_clean == 0) $display("finish bound: no instruction finished under its conditions");
+    else
+      $display("finish bound: %0d instructions finished under its conditions, least slack %0d cycles",
+               finished_clean, least_slack);
   end
 
 endmodule
