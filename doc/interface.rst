@@ -2345,3 +2345,641 @@ before ``elem_lo`` is reported. ``fault_elem`` and ``fault_vaddr`` are the
 lowest active element with a byte in the piece and the address of its first
 byte in the piece. ``field`` is the field of the first active byte and
 ``last`` marks the final piece of a walk up to evl.
+
+Lane issue and chaining scoreboard
+----------------------------------
+
+The lane issue and chaining scoreboard (``avc_issue``) holds every vector
+instruction from its VCU dispatch until it retires or is killed, splits it into
+steps of one element group each and sends the steps to the five FUs, in
+program order for each FU. A step leaves as soon as every older instruction
+has written the registers that it reads (chaining at register granularity) and
+no older instruction still has to read or write the registers that it writes.
+The block also reads the mask and index registers of vector memory
+instructions and sends them to the memory address unit as operand beats. It
+decodes no RVV opcode: the scalar core's decode sends the shape of every
+operand with the instruction.
+
+``avc_issue`` has the VCU's clock, ``i_clk`` at 400 MHz, and its synchronous
+active-low reset ``i_rst_n``. Every port is sampled on the rising edge of
+``i_clk``. The types are in ``rtl/avc_issue_pkg.sv``, which imports
+``avc_pkg``. The operand beat is the MAU's ``mau_operand_t``. Elements, EEW,
+evl, vstart, nf, VCU tags and scalar tags mean what they mean at the VCU's
+ports.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Meaning
+   * - ``NUM_ENTRIES``
+     - 16
+     - Entries, one for each VCU tag, as in ``avc_pkg``
+   * - ``NUM_REGS``
+     - 32
+     - Vector registers; register masks have one bit each
+   * - ``NUM_SRCS``
+     - 3
+     - Source operands besides the mask (vs1, vs2, and vd or vs3 as a source)
+   * - ``NUM_LANES``
+     - 4
+     - Lane ``l`` holds bits ``64l`` to ``64l + 63`` of every register
+   * - ``JOB_DEPTH``
+     - 32
+     - Memory instructions whose operand reads are outstanding
+   * - ``BEAT_DEPTH``
+     - 2
+     - Operand beats buffered between the register read and the MAU
+   * - ``KILL_DRAIN``
+     - 4
+     - The VCU's drain window, as in ``avc_pkg``
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_test_en``
+     - in
+     - 1
+     - Opens every clock gate for scan; low in function
+   * - ``i_disp_valid``
+     - in
+     - 1
+     - An instruction is dispatched in this cycle
+   * - ``i_disp``
+     - in
+     - ``issue_disp_t``
+     - Tags, FU, lengths and operand shapes of the instruction
+   * - ``o_step_valid``
+     - out
+     - ``[NUM_FUS]``
+     - A step is presented to each FU
+   * - ``o_step``
+     - out
+     - ``issue_step_t [NUM_FUS]``
+     - The step
+   * - ``i_step_ready``
+     - in
+     - ``[NUM_FUS]``
+     - The FU takes the step in this cycle
+   * - ``i_cpl_valid``
+     - in
+     - ``[NUM_FUS]``
+     - Completion report of each FU, as sent to the VCU
+   * - ``i_cpl``
+     - in
+     - ``complete_t [NUM_FUS]``
+     - Tag, group and field of the report; the flags are not read
+   * - ``i_kill_valid``, ``i_kill_mask``
+     - in
+     - 1, ``[NUM_ENTRIES]``
+     - The VCU's kill broadcast
+   * - ``i_ans_event_valid``, ``i_ans_event``
+     - in
+     - 1, ``answer_t``
+     - The VCU's trap or trim event
+   * - ``i_irq_accept_valid``, ``i_irq_accept``
+     - in
+     - 1, ``irq_accept_t``
+     - The VCU's interrupt accept
+   * - ``i_ret_valid``, ``i_ret``
+     - in
+     - 1, ``retire_t``
+     - The VCU's retire record
+   * - ``o_rf_read_valid``
+     - out
+     - 1
+     - Register read for an operand beat
+   * - ``o_rf_read_reg``
+     - out
+     - ``vreg_t``
+     - Register to read
+   * - ``i_rf_read_data``
+     - in
+     - ``[VLEN]``
+     - The register's value, in the cycle after the read
+   * - ``o_opnd_valid``
+     - out
+     - 1
+     - Operand beat presented, to the MAU's ``i_opnd_valid``
+   * - ``o_opnd``
+     - out
+     - ``mau_operand_t``
+     - VCU tag and 256 data bits
+   * - ``i_opnd_ready``
+     - in
+     - 1
+     - The MAU takes the beat in this cycle
+   * - ``o_err_status``
+     - out
+     - ``[ISSUE_ERR_W]``
+     - Level: sticky protocol error bits
+
+The notice inputs are driven from the VCU's outputs of the same names in the
+cycle in which the VCU drives them, as at the MAU. ``o_step_valid`` and
+``o_opnd_valid`` never depend on the ready inputs of the same cycle, and
+``o_rf_read_valid`` never depends on ``i_opnd_ready``.
+
+Dispatch
+~~~~~~~~
+
+The scalar core sends every instruction that the VCU accepts on
+``i_disp_valid`` in the cycle of its VCU transfer, with the VCU tag that the
+VCU gives it. There is no ready: entries are indexed by VCU tag, and the VCU
+never hands out a tag that is in use, except in the cycle in which it retires
+the tag's entry (see "Freeing").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``issue_disp_t``
+     - Meaning
+   * - ``tag``
+     - VCU tag
+   * - ``stag``
+     - Scalar tag, matched against retire records
+   * - ``fu``
+     - FU that executes the steps (``op_class_e``)
+   * - ``evl``, ``vstart``
+     - Effective length and vstart, as sent to the VCU
+   * - ``eew``
+     - Step EEW, which sets the element groups that the steps follow: the
+       destination EEW, or for an instruction whose destination is written
+       at the end, the EEW of the source that it steps over
+   * - ``nf_m1``
+     - Fields minus one of a segment access, else 0
+   * - ``masked``
+     - Every step reads v0, and a memory instruction owes a mask beat
+   * - ``dst``
+     - Destination shape (``issue_dst_t``)
+   * - ``src[3]``
+     - Source shapes (``issue_src_t``): vs1, vs2, and vd or vs3 read as a
+       source, in any slot order
+
+Each operand shape has a ``kind``, a ``base`` register, a ``count`` (log2 of
+its register count: 1, 2, 4 or 8 registers, or for a segment field G =
+max(EMUL, 1)) and its own ``eew``. Write ``G`` for ``2^count``, ``E = 256 /
+step EEW`` for the elements of a group, and ``E_i = 256 / eew`` of an index
+source for the elements of an index register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Registers read or written by step (g, f)
+   * - ``SRC_STEP``, ``DST_STEP``
+     - ``base + f*G + g`` (``f = 0`` outside a segment)
+   * - ``SRC_HALF``
+     - ``base + (g >> 1)``: a widening source at half the step EEW
+   * - ``SRC_DOUBLE``
+     - ``base + 2g`` and ``base + 2g + 1``: a narrowing source at twice the
+       step EEW
+   * - ``SRC_WHOLE``
+     - Every register of the group, by every step (gathers, slides,
+       compress)
+   * - ``SRC_FIRST``
+     - ``base``, by the first step only (the scalar operand of a reduction)
+   * - ``SRC_INDEX``
+     - None: the index register groups are read for operand beats
+   * - ``DST_END``, ``DST_MASK``
+     - ``base``, counted as written by every step and written by the
+       completion of group 0 (reductions, and mask-producing instructions
+       for ``DST_MASK``)
+   * - ``SRC_NONE``, ``DST_NONE``
+     - None
+
+Register numbers are taken modulo 32. The offset ``f*G + g`` (and ``2g + 1``)
+is taken modulo 8.
+
+A shape is well-formed when every operand's base is a multiple of its ``G``,
+no operand runs past v31, every register offset above is below 8 before the
+modulo, and the group range below has at most 8 groups. A dispatch that is not
+well-formed is still taken and sequenced, because the VCU has already accepted
+it, and it sets ``IERR_SHAPE``. One that fails the last two conditions is
+malformed: its group range is cut to 8 groups, and it holds all eight offset
+registers of each operand in W and R until it is freed, so that a younger
+instruction can only wait longer behind it.
+
+Steps
+~~~~~
+
+An instruction has steps when vstart < evl. Its groups run from ``vstart / E``
+to ``(evl - 1) / E``, and each group has ``nf_m1 + 1`` steps, in the order
+(g, 0), (g, 1), ... (g, nf_m1), then group g + 1. An instruction with no
+steps issues nothing and is never held, and its W and R are empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``issue_step_t``
+     - Meaning
+   * - ``tag``
+     - VCU tag
+   * - ``group``, ``field``
+     - Element group at the step EEW, and segment field
+   * - ``elem_lo``, ``elem_hi``
+     - The step's part of [vstart, evl): from ``max(vstart, g*E)`` to
+       ``min(evl, (g+1)*E) - 1``; the segment index for a segment access
+   * - ``lanes``
+     - Lane mask, below
+   * - ``first``
+     - The instruction's first step, (vstart / E, 0)
+   * - ``last``
+     - The step at the end of the group range as it stood when the step was
+       formed; a stop can remove the steps after a step that was presented
+       with ``last`` low
+   * - ``dst_reg``
+     - First register that the step writes, or ``dst.base``
+   * - ``src_reg[3]``
+     - First register that the step reads from each source, or its base
+   * - ``read_regs``, ``write_regs``
+     - Every register that the step reads (v0 included when ``masked``) and
+       writes
+
+The lane mask is the union of these lanes. A register holds elements at
+``2^k`` bits each, and element ``i`` of a per-step operand sits at bits
+``(i * 2^k) mod 256`` of its register, so the lanes that hold elements
+``[lo, hi]`` are the lanes of bits ``lo * 2^k`` to ``(hi + 1) * 2^k - 1``,
+modulo 256, or every lane when that span is 256 bits or more.
+
+- ``DST_STEP``: the step's elements at ``dst.eew``.
+- ``DST_MASK``: the step's elements at one bit each (the result bits).
+- ``DST_END``: lane 0.
+- ``SRC_STEP``, ``SRC_HALF``, ``SRC_DOUBLE``: the step's elements at the
+  source's own ``eew``.
+- ``SRC_FIRST``: lane 0 on the first step.
+- ``masked``: the step's elements at one bit each (the mask bits in v0).
+- ``SRC_WHOLE``, or ``fu`` of ``FU_PERM``: every lane.
+
+For example, ``vnsrl.wi v1, v2, 0`` at e8 with vl = 8 has lanes 0 and 1,
+because its source elements 4 to 7 at EEW 16 lie in lane 1.
+
+A step on ``o_step`` stays stable until the FU takes it, unless it is dropped
+by a kill, a stop or a retire record (below), which can withdraw it. For each
+FU, the steps of an instruction leave in order, and a step of an instruction
+leaves only after every step of every older instruction of the same FU has
+been taken or dropped. A load step is the permit to write its destination
+register. An FU reads the register file in the cycle after it takes a step.
+
+Scoreboard
+~~~~~~~~~~
+
+For every instruction D in the block, W(D) is the set of registers that D
+still has to write and R(D) the set that it still has to read. A step s of
+instruction C is presented only when, for every D that is older than C (in
+dispatch order):
+
+- the registers that s reads are not in W(D) (read after write),
+- the registers that s writes are not in W(D) (write after write),
+- the registers that s writes are not in R(D) (write after read).
+
+A younger instruction never holds an older one back, and an instruction's own
+steps are never checked against each other. Because every hold points to an
+older instruction, the oldest instruction with steps left is never held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Holds
+     - A register leaves it
+   * - W(D)
+     - The registers written by D's steps
+     - When the completion report that writes it arrives: the report of
+       (g, f) for ``DST_STEP``, of group 0 for an end destination. Also when
+       a stop drops every step that writes it.
+   * - R(D), steps
+     - The registers read by the steps that D has still to have taken
+     - In the cycle after the FU takes the last step that reads it, or drops
+       that step. v0 and a whole-group source leave with the last step.
+   * - R(D), operands
+     - v0 and the index registers that the operand reads of a memory
+       instruction still have to read
+     - In the cycle after its register read
+
+A completion report in cycle t removes its register from W from cycle t + 1.
+Registers of steps that are dropped by a stop leave W and R from the cycle
+after the stop. A killed or freed instruction has empty W and R from the
+cycle after the notice.
+
+Operand reads
+~~~~~~~~~~~~~
+
+A memory instruction (``fu`` of ``FU_LOAD`` or ``FU_STORE``) with steps owes
+operand beats when it is masked or has a ``SRC_INDEX`` source. Its reads are,
+in order: v0 when masked, then the index registers ``base + k`` for ``k`` from
+``vstart / E_i`` to ``(evl - 1) / E_i``. This is exactly the beat order of the
+MAU's operand port.
+
+Reads are served one instruction at a time in program order, one read a
+cycle. The instruction's reads may start in the cycle after its dispatch. A
+read waits while its register is in W of any instruction older than its own
+and still in the block. Once an instruction has retired, its remaining reads
+wait for nothing: the MAU discards the beats of a stopped instruction above
+its stop, and a retired instruction needs no others. The reads of a retired
+instruction are still made and their beats still sent, because the MAU
+expects every owed beat.
+
+``i_rf_read_data`` must hold the value of the register named in the previous
+cycle's read. The value goes into a beat buffer of ``BEAT_DEPTH`` entries and
+is presented from the next cycle, so a read in cycle t can reach
+``o_opnd_valid`` in t + 2. A read is made only when a buffer entry is free for
+its data, so nothing is lost while ``i_opnd_ready`` is low. Beats leave in
+read order.
+
+Notices
+~~~~~~~
+
+The block applies the VCU's notices in the cycle they arrive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Notice
+     - Applies to
+     - Effect
+   * - Kill broadcast
+     - Every instruction named by ``i_kill_mask``, including one dispatched
+       in the previous cycle (see "Timing")
+     - Dropped. From the next cycle no step, read or beat of it is
+       presented, its outstanding read's data is discarded, and its W and R
+       are empty.
+   * - Trap event (``ANS_TRAP``), trim event (``ANS_TRIM``)
+     - The instruction with ``i_ans_event.tag``
+     - Stopped at ``i_ans_event.vstart`` or at ``i_ans_event.vl``
+   * - Interrupt accept with ``after`` and ``idle`` low
+     - The instruction with ``i_irq_accept.tag``
+     - Stopped at ``i_irq_accept.vstart``
+   * - Retire record
+     - The instruction with ``i_ret.tag`` whose scalar tag is ``i_ret.stag``
+     - Freed. Any step of it still presented is withdrawn from the next
+       cycle.
+
+A stop at element S drops every step whose ``elem_lo`` is at or above S,
+including one that is presented: from the next cycle no such step is
+presented. Steps below S still issue, because their groups must complete
+before the instruction retires. A stop at or below vstart drops every step.
+Stops do not change operand reads. An FU or the MAU drops what it takes for a
+killed tag in the broadcast cycle itself, and an FU drops a taken step at or
+above a stop.
+
+Freeing
+~~~~~~~
+
+An instruction is freed by its retire record, which the VCU sends one cycle
+after it retires the entry. Because the VCU can dispatch into a slot in the
+cycle in which it retires the slot's entry, a dispatch can name a tag whose
+entry is still in the block. The new instruction then replaces the old one in
+the block's dispatch stage in the cycle after its dispatch, which is the
+cycle of the old entry's retire record, and the record, matched by scalar
+tag, frees only the old entry. By then the old entry has no steps, writes or
+reads left in the scoreboard. Its operand reads, if any are still owed,
+continue in program order.
+
+Errors
+~~~~~~
+
+Every error sets a sticky bit in ``o_err_status`` and fires an assertion, and
+none of them changes another instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Case and handling
+   * - 0
+     - ``IERR_CPL_FREE``
+     - Completion report for a tag with no instruction, outside a drain
+       window. Ignored. The block times ``KILL_DRAIN`` cycles from each kill
+       broadcast itself, the broadcast cycle first, and reports in those
+       cycles for tags with no instruction are ignored silently.
+   * - 1
+     - ``IERR_CPL_REG``
+     - Completion report whose register is not in W of its instruction (a
+       repeated report, a group without a destination register, or a group
+       dropped by a stop). Ignored. Reports of an instruction with
+       ``DST_NONE`` are never checked.
+   * - 2
+     - ``IERR_SHAPE``
+     - Dispatch that is not well-formed (see "Dispatch"). Sequenced as
+       described there.
+   * - 3
+     - ``IERR_REPLACE``
+     - Dispatch that replaces an instruction for which no retire record
+       arrives in the replacement cycle. The old instruction is dropped as if
+       killed.
+   * - 4
+     - ``IERR_JOB_OVERFLOW``
+     - A memory instruction that owes beats finds ``JOB_DEPTH`` instructions
+       with outstanding reads. Its reads are not made. This can only happen
+       when the MAU keeps its operand ready low for a long time.
+
+Reset
+~~~~~
+
+A cycle with ``i_rst_n`` low drops every instruction, step, read and beat and
+clears the error bits. In it no valid output is high and no transfer takes
+place, and a dispatch is ignored. The first cycle with ``i_rst_n`` high takes
+a dispatch. Operand storage that is written before it is read is not reset.
+
+Timing
+~~~~~~
+
+A dispatch in cycle t is held in the dispatch stage in cycle t + 1 and joins
+the scoreboard at the end of t + 1. A kill broadcast in t + 1 that names it
+drops it there. The VCU's rules make sure that a kill never names a tag
+dispatched in the broadcast cycle itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Figure
+   * - Steps of instructions with no holds, every FU ready
+     - One step per FU per cycle, all five FUs at once, and one operand
+       beat a cycle
+   * - Dispatch in cycle t of an instruction with no hold to its first step
+       on ``o_step_valid``
+     - By t + 3
+   * - Completion report in cycle t that removes the last register a step
+       waits for, to that step on ``o_step_valid``
+     - By t + 3, when the step is the next of its FU
+   * - Older reader's step taken in cycle t, to a held writer's step on
+       ``o_step_valid``
+     - By t + 3, when the step is the next of its FU
+   * - Kill broadcast in cycle t
+     - Nothing of a killed tag presented from t + 1
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - Dispatch stage and retire record for one tag in one cycle
+     - The record is matched by scalar tag. It frees the old entry, and the
+       new instruction takes the slot.
+   * - Kill broadcast naming the instruction in the dispatch stage
+     - The instruction is dropped and never presents anything.
+   * - Completion report and kill broadcast for one tag in one cycle
+     - The kill wins. The report is ignored without an error.
+   * - Stop and a presented step of the same instruction in one cycle
+     - A step below the stop stays presented. A step at or above it can be
+       taken in that cycle, and the FU drops it. From the next cycle it is
+       withdrawn.
+   * - Stop and kill of one instruction in one cycle
+     - The kill wins.
+   * - Trap or trim event and interrupt accept for one instruction in one
+       cycle
+     - The lower stop wins. The VCU sends at most one.
+   * - An older step that reads a register taken in cycle t, and a younger
+       step that writes it
+     - The register leaves R(D) in t + 1, so the writer can be presented
+       from t + 1 at the earliest.
+   * - An older step that writes a register, and a younger step that reads
+       it
+     - The reader waits for the completion report; it can be presented from
+       the cycle after the report at the earliest.
+   * - Beat or read of a tag killed in this cycle
+     - A beat presented in the broadcast cycle can be taken by the MAU, which
+       drops it. A read made in that cycle, and the data of a read made in the
+       previous cycle, are discarded.
+   * - Retire record for an instruction with operand reads left
+     - The reads continue, and a later kill of the same tag names the new
+       instruction only.
+   * - Completion report for one register from two FUs in one cycle
+     - One removes it and the other finds it gone; ``IERR_CPL_REG`` is set.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+The top level ``avc_issue`` joins five units, one sequencer for each FU, and
+holds the sticky error register. Every unit takes ``i_clk``, ``i_rst_n`` and
+``i_test_en``. Per-entry vectors are indexed by VCU tag. Signals marked
+"comb" are combinational in the cycle named; every other output is a
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``alloc_valid``, ``alloc_tag``, ``alloc_shape``, ``alloc_end``
+     - intake
+     - table, board, operand
+     - Comb: the staged instruction joins entry ``alloc_tag`` at the end of
+       this cycle, with its ``issue_shape_t`` and one past its last group
+       (``first_group`` when it has no steps). Low when a kill of this cycle
+       names it.
+   * - ``alloc_write_regs``, ``alloc_opnd_regs``
+     - intake
+     - board
+     - Comb: W of the new entry, and the registers its operand reads will
+       read
+   * - ``alloc_job_valid``, ``alloc_job``
+     - intake
+     - operand
+     - Comb: the new entry owes operand beats, with its ``issue_job_t``
+   * - ``entry_valid[N]``, ``entry_shape[N]``
+     - table
+     - every unit
+     - The entry holds an instruction, and its shape
+   * - ``entry_older[N][N]``
+     - table
+     - board, seq
+     - ``entry_older[c][d]``: entry d is valid and older than entry c
+   * - ``entry_form[N]``, ``entry_accept[N]``, ``entry_end[N]``
+     - table
+     - board, seq
+     - ``step_pos_t`` of the next step to form into an issue register and of
+       the next step not yet taken or dropped, and one past the last group
+       that still issues
+   * - ``entry_cut[N]``
+     - table
+     - seq, operand
+     - Comb: the entry is killed, freed or replaced in this cycle
+   * - ``entry_free[N]``
+     - table
+     - operand
+     - Comb: the entry is freed by its retire record in this cycle
+   * - ``entry_stop[N]``
+     - table
+     - seq
+     - Comb: ``stop_t`` of this cycle's notices for the entry
+   * - ``drain_open``
+     - table
+     - board
+     - A kill broadcast arrived in this cycle or one of the previous
+       ``KILL_DRAIN - 1`` cycles
+   * - ``form_valid[F]``, ``form_tag[F]``
+     - seq
+     - table
+     - Comb: the sequencer loads the entry's next step into its issue
+       register; the form position advances by one step
+   * - ``take_valid[F]``, ``take_tag[F]``
+     - seq
+     - table
+     - Comb: the FU takes the presented step; the accept position advances
+       by one step
+   * - ``cand_valid[F]``, ``cand_tag[F]``, ``cand_read[F]``, ``cand_write[F]``
+     - seq
+     - board
+     - Comb: the step that the sequencer would load, with its register masks
+   * - ``cand_hold[F]``
+     - board
+     - seq
+     - Comb: a hold exists for the candidate step
+   * - ``read_cand_valid``, ``read_cand_tag``, ``read_cand_live``,
+       ``read_cand_reg``
+     - operand
+     - board
+     - Comb: the next operand read, whose entry is in the block when
+       ``read_cand_live`` is high
+   * - ``read_hold``
+     - board
+     - operand
+     - Comb: the register is in W of an entry older than the read's entry
+   * - ``read_fire``, ``read_tag``, ``read_reg``
+     - operand
+     - board
+     - Comb: a read of a live entry is made; its register leaves the entry's
+       operand R from the next cycle
+   * - error pulses
+     - intake, table, board, operand
+     - top
+     - ``IERR_SHAPE``, ``IERR_REPLACE``, ``IERR_CPL_FREE``,
+       ``IERR_CPL_REG`` and ``IERR_JOB_OVERFLOW``, gathered into
+       ``o_err_status``
+
+The table frees the accept position with the form position: when a sequencer
+drops its presented step on a stop, the accept position stays at that step,
+which lies at or above the new end, so the entry has no step left. The board
+keeps W and the operand R as registers, and derives the step R of each entry
+from its shape, accept position and end group (``range_read_regs``), so that
+R always covers exactly the steps not yet taken. ``avc_issue_pkg`` holds the
+functions that every unit uses for the register masks, element range and lane
+mask of a step, and for the end group after a stop, so that the units agree
+by construction.
