@@ -205,7 +205,8 @@ def draw(args, root, build):
         name = f"m{serial:02d}"
         operator = shuffle(build, args.seed, f"operator:{name}", operators, 1)[0]
         unit = Path(relative).stem.replace("avc_", "", 1)
-        bench = f"tb_{unit}" if (root / f"dv/tb_{unit}.f").exists() else "tb"
+        block_bench = {"avc_mau": "tb_mau", "avc_issue": "tb_issue"}.get(block_of({"file": relative}), "tb")
+        bench = f"tb_{unit}" if (root / f"dv/tb_{unit}.f").exists() else block_bench
         rows.append({"id": name, "file": relative, "line": str(number), "old": text,
                      "new": OPERATORS[operator](text, in_reset), "operator": operator,
                      "test": f"{bench}:*", "in_ci": "no", "note": f"{kind}, not run"})
@@ -361,7 +362,8 @@ def run_one(row, root, build):
 
 
 def block_of(row):
-    return "avc_mau" if Path(row["file"]).name.startswith("avc_mau") else "avc_vcu"
+    name = Path(row["file"]).name
+    return next((block for block in ("avc_mau", "avc_issue") if name.startswith(block)), "avc_vcu")
 
 
 def run(args, root, build):
@@ -400,7 +402,7 @@ def run(args, root, build):
           f"{len(bad)} not killed")
     # Each block keeps its own allowance of waivers
     over = False
-    for block in ("avc_vcu", "avc_mau"):
+    for block in ("avc_vcu", "avc_mau", "avc_issue"):
         count = sum(block_of(row) == block for row in waived)
         if count > MAX_WAIVED:
             print(f"mutants: {count} waived survivors in {block}, at most {MAX_WAIVED} allowed")
