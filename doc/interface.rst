@@ -2495,8 +2495,9 @@ Ports
 
 The notice inputs are driven from the VCU's outputs of the same names in the
 cycle in which the VCU drives them, as at the MAU. ``o_step_valid`` and
-``o_opnd_valid`` never depend on the ready inputs of the same cycle, and
-``o_rf_read_valid`` never depends on ``i_opnd_ready``.
+``o_opnd_valid`` never depend on the ready inputs of the same cycle.
+``o_rf_read_valid`` can depend on ``i_opnd_ready``, because a beat that
+leaves frees its buffer entry for the data of a read made in the same cycle.
 
 Dispatch
 ~~~~~~~~
@@ -2889,7 +2890,7 @@ register.
      - Meaning
    * - ``alloc_valid``, ``alloc_tag``, ``alloc_shape``, ``alloc_end``
      - intake
-     - table, board, operand
+     - table, board
      - Comb: the staged instruction joins entry ``alloc_tag`` at the end of
        this cycle, with its ``issue_shape_t`` and one past its last group
        (``first_group`` when it has no steps). Low when a kill of this cycle
@@ -2966,7 +2967,8 @@ register.
      - operand
      - board
      - Comb: a read of a live entry is made; its register leaves the entry's
-       operand R from the next cycle
+       operand R from the next cycle. Low for the v0 read of a job whose index
+       registers include v0, and for a job whose entry is cut in this cycle.
    * - error pulses
      - intake, table, board, operand
      - top
