@@ -1661,17 +1661,27 @@ in this order:
    ``(i mod Ei)*8*2^idx_eew`` upwards.
 
 Other instructions owe nothing. The operand source sends the beats that each
-instruction owes, in program order, never before the cycle after the
-instruction's transfer. It sends them even after the instruction has
-faulted, trapped, been trimmed or stopped, or retired, and it sends none for
-a killed tag from the cycle after the broadcast. ``i_opnd_valid`` and
-``i_opnd`` stay stable until the transfer, except that a beat of a killed tag
-is withdrawn.
+instruction owes, in program order. It can present a beat before the block
+has taken the beat's instruction, for example while every record is held by a
+store that waits for its release. It sends the beats even after the
+instruction has faulted, trapped, been trimmed or stopped, or retired, and it
+sends none for a killed tag from the cycle after the broadcast.
+``i_opnd_valid`` and ``i_opnd`` stay stable until the transfer, except that a
+beat of a killed tag is withdrawn.
 
-The block holds two mask beats and two index beats. ``o_opnd_ready`` depends
-on neither ``i_opnd_valid`` nor ``i_opnd``. It is low in reset and while the
-oldest record that owes a beat needs a buffer that is full. Each beat that is
-taken is classified, in this order:
+A record owes its beats from the cycle after its instruction's transfer. The
+block holds two mask beats and two index beats. ``o_opnd_ready`` is low in
+reset, and otherwise follows the owing records:
+
+- While a record owes a beat, ``o_opnd_ready`` depends on neither
+  ``i_opnd_valid`` nor ``i_opnd``. It is low while the oldest record that owes
+  a beat needs a buffer that is full.
+- While no record owes a beat, ``o_opnd_ready`` is high only when
+  ``i_opnd_valid`` is high and the tag of ``i_opnd`` was killed in this
+  cycle's broadcast or earlier in the current drain window. Any other beat
+  waits until a record owes a beat.
+
+Each beat that is taken is classified, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -1685,7 +1695,7 @@ taken is classified, in this order:
    * - Its tag was killed in this cycle's broadcast or earlier in the current
        drain window
      - Dropped silently
-   * - Anything else
+   * - Anything else, which is taken only while a record owes a beat
      - Dropped, ``MERR_OPERAND`` is set and an assertion fires
 
 The oldest owing record is matched first, because a trapped instruction that
@@ -1949,8 +1959,9 @@ instruction.
      - TLB answer whose ID has no owed request
    * - 1
      - ``MERR_OPERAND``
-     - Operand beat that is neither the oldest owing record's next beat nor
-       of a tag killed in the current drain window
+     - Operand beat, taken while a record owes a beat, that is neither the
+       oldest owing record's next beat nor of a tag killed in the current
+       drain window
    * - 2
      - ``MERR_INSTR_FIELDS``
      - Instruction with inconsistent fields
@@ -1958,8 +1969,9 @@ instruction.
      - ``MERR_MEM_HANDSHAKE``
      - ``i_mem_ready`` high while ``o_mem_valid`` is low
 
-The beats of an instruction dropped for its fields set ``MERR_OPERAND`` too
-when they arrive.
+The beats of an instruction dropped for its fields belong to no record. They
+wait while no record owes a beat, and set ``MERR_OPERAND`` when they are taken
+because a later record owes one.
 
 Reset
 ~~~~~
@@ -2116,6 +2128,12 @@ Requests that meet
        retired, trapped record)
      - The beat belongs to the owing record, because beats arrive in program
        order.
+   * - Beat presented before the cycle after its instruction's transfer
+     - It waits, because no record owes a beat until then. It is taken from
+       the cycle after the transfer, as the record's first beat.
+   * - Beat of a tag killed in the current drain window while no record owes
+       a beat
+     - Taken and dropped silently.
    * - Beat in the cycle its record is killed
      - Dropped silently.
    * - Beat for a record whose walk has ended or that is stopped
