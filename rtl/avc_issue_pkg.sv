@@ -179,14 +179,21 @@ package avc_issue_pkg;
                                                       logic [2:0] shift);
     logic [ELEM_W+6:0] first_bit;
     logic [ELEM_W+6:0] end_bit;
+    logic [ELEM_W+6:0] first_span_lane;
+    logic [ELEM_W+6:0] last_span_lane;
     logic [LANE_W-1:0] first_lane;
     logic [LANE_W-1:0] last_lane;
     logic [NUM_LANES-1:0] lanes;
     first_bit = (ELEM_W + 7)'(lo) << shift;
     end_bit = (ELEM_W + 7)'(int'(hi) + 1) << shift;
-    if (end_bit - first_bit >= (ELEM_W + 7)'(VLEN)) return '1;
-    first_lane = first_bit[$clog2(VLEN)-1-:LANE_W];
-    last_lane = LANE_W'((end_bit - (ELEM_W + 7)'(1)) >> $clog2(LANE_BITS));
+
+    // Count the lanes before the modulo, because a span shorter than VLEN can still wrap into
+    // the lane that it starts in.
+    first_span_lane = first_bit >> $clog2(LANE_BITS);
+    last_span_lane = (end_bit - (ELEM_W + 7)'(1)) >> $clog2(LANE_BITS);
+    if (last_span_lane - first_span_lane >= (ELEM_W + 7)'(NUM_LANES - 1)) return '1;
+    first_lane = LANE_W'(first_span_lane);
+    last_lane = LANE_W'(last_span_lane);
     for (int l = 0; l < NUM_LANES; l++) begin
       if (first_lane <= last_lane) lanes[l] = (l >= int'(first_lane)) && (l <= int'(last_lane));
       else lanes[l] = (l >= int'(first_lane)) || (l <= int'(last_lane));
@@ -206,8 +213,8 @@ package avc_issue_pkg;
         SRC_STEP:   pattern[step_offset(shape.src[s].count, group, field)] = 1'b1;
         SRC_HALF:   pattern[group>>1] = 1'b1;
         SRC_DOUBLE: begin
-          pattern[GROUP_W'(2*int'(group))]   = 1'b1;
-          pattern[GROUP_W'(2*int'(group)+1)] = 1'b1;
+          pattern[{group[GROUP_W-2:0], 1'b0}] = 1'b1;
+          pattern[{group[GROUP_W-2:0], 1'b1}] = 1'b1;
         end
         SRC_WHOLE:  pattern = count_pattern(shape.src[s].count);
         SRC_FIRST:  pattern[0] = first;
@@ -273,9 +280,27 @@ package avc_issue_pkg;
     return next;
   endfunction
 
+  // Find a per-step offset among the steps left
+  // Offset o is field f of group o - f * 2^count for every field f, because a well-formed shape
+  // may have more groups than its operand's register count.
+  function automatic logic offset_left(int offset, logic [COUNT_W-1:0] count,
+                                       logic [FIELD_W-1:0] nf_m1, step_pos_t from,
+                                       group_end_t end_group);
+    logic left;
+    left = 1'b0;
+    for (int field = 0; field < 2 ** FIELD_W; field++) begin
+      int group;
+      group = offset - (field << count);
+      if (field <= int'(nf_m1) && group >= 0 && group < int'(end_group)
+          && (group > int'(from.group) || (group == int'(from.group) && field >= int'(from.field)))) begin
+        left = 1'b1;
+      end
+    end
+    return left;
+  endfunction
+
   // Registers still read by the steps from position from to the end group
-  // A per-step offset o stands for field o >> count of group o mod 2^count, which covers
-  // every step of a well-formed shape; a malformed shape holds all eight offsets instead.
+  // A malformed shape holds all eight offsets of each operand.
   function automatic reg_mask_t range_read_regs(issue_shape_t shape, step_pos_t from,
                                                 group_end_t end_group);
     reg_mask_t regs;
@@ -286,15 +311,8 @@ package avc_issue_pkg;
       logic [GROUP_REGS-1:0] pattern;
       pattern = '0;
       for (int o = 0; o < GROUP_REGS; o++) begin
-        int field;
-        int group;
-        logic step_left;
-        field = o >> shape.src[s].count;
-        group = o & ((1 << shape.src[s].count) - 1);
-        step_left = (field <= int'(shape.nf_m1)) && (group < int'(end_group))
-            && ((group > int'(from.group)) || (group == int'(from.group) && field >= int'(from.field)));
         case (shape.src[s].kind)
-          SRC_STEP:   pattern[o] = step_left;
+          SRC_STEP:   pattern[o] = offset_left(o, shape.src[s].count, shape.nf_m1, from, end_group);
           SRC_HALF:   pattern[o] = any_step && (2 * o + 1 >= int'(from.group)) && (2 * o < int'(end_group));
           SRC_DOUBLE: pattern[o] = ((o >> 1) >= int'(from.group)) && ((o >> 1) < int'(end_group));
           default:    pattern[o] = 1'b0;
@@ -318,17 +336,14 @@ package avc_issue_pkg;
   function automatic reg_mask_t range_write_regs(issue_shape_t shape, group_end_t end_group);
     logic [GROUP_REGS-1:0] pattern;
     logic any_step;
+    step_pos_t first;
     any_step = group_end_t'(shape.first_group) < end_group;
+    first = '{group: group_end_t'(shape.first_group), field: '0};
     pattern = '0;
     case (shape.dst.kind)
       DST_STEP: begin
         for (int o = 0; o < GROUP_REGS; o++) begin
-          int field;
-          int group;
-          field = o >> shape.dst.count;
-          group = o & ((1 << shape.dst.count) - 1);
-          pattern[o] = (field <= int'(shape.nf_m1)) && (group >= int'(shape.first_group))
-              && (group < int'(end_group));
+          pattern[o] = offset_left(o, shape.dst.count, shape.nf_m1, first, end_group);
         end
         if (shape.malformed && any_step) pattern = '1;
       end
