@@ -1,0 +1,292 @@
+// Lane issue dispatch stage
+
+module avc_issue_intake
+  import avc_pkg::*;
+  import avc_issue_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    input logic        i_disp_valid,
+    input issue_disp_t i_disp,
+
+    input logic                          i_kill_valid,
+    input logic        [NUM_ENTRIES-1:0] i_kill_mask,
+    // Only the tags, kinds and stop elements of the notices are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                          i_ans_event_valid,
+    input answer_t                       i_ans_event,
+    input logic                          i_irq_accept_valid,
+    input irq_accept_t                   i_irq_accept,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic         o_alloc_valid,
+    output vcu_tag_t     o_alloc_tag,
+    output issue_shape_t o_alloc_shape,
+    output group_end_t   o_alloc_end,
+    output reg_mask_t    o_alloc_write_regs,
+    output reg_mask_t    o_alloc_opnd_regs,
+    output logic         o_alloc_job_valid,
+    output issue_job_t   o_alloc_job,
+
+    output logic [ISSUE_ERR_W-1:0] o_error
+);
+
+  localparam int DISP_BITS = $bits(issue_disp_t);
+  localparam int WIDE_W = VL_W + 2;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  // Hold the dispatch for one cycle
+  logic stage_valid_r;
+  logic stage_gclk;
+  issue_disp_t stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= i_disp_valid;
+    end
+  end
+
+  avc_clock_gate #(
+      .FLOPS(DISP_BITS)
+  ) u_stage_gate (
+      .i_clk    (i_clk),
+      .i_enable (i_disp_valid),
+      .i_test_en(i_test_en),
+      .o_gclk   (stage_gclk)
+  );
+
+  always_ff @(posedge stage_gclk) begin
+    stage_r <= i_disp;
+  end
+
+  // Find the group range
+  // The range is worked out wide, so that a group past the eighth is seen before it is cut.
+  logic has_steps;
+  logic [2:0] shift;
+  wide_t first_wide;
+  wide_t last_wide;
+  wide_t span;
+  logic range_bad;
+  logic group_past;
+  logic [GROUP_W-1:0] first_group;
+  group_end_t end_group;
+
+  assign has_steps = VL_W'(stage_r.vstart) < stage_r.evl;
+  assign shift = group_shift(stage_r.eew);
+  assign first_wide = has_steps ? wide_t'(stage_r.vstart) >> shift : '0;
+  assign last_wide = has_steps ? (wide_t'(stage_r.evl) - wide_t'(1)) >> shift : '0;
+  assign span = last_wide - first_wide;
+  assign range_bad = span >= wide_t'(MAX_GROUPS);
+  assign group_past = last_wide >= wide_t'(MAX_GROUPS);
+  assign first_group = GROUP_W'(first_wide);
+
+  always_comb begin
+    if (!has_steps) begin
+      end_group = '0;
+    end else if (range_bad) begin
+      end_group = group_end_t'(first_group) + group_end_t'(MAX_GROUPS);
+    end else begin
+      end_group = group_end_t'(first_group) + group_end_t'(span) + group_end_t'(1);
+    end
+  end
+
+  // Find the index registers
+  logic indexed;
+  vreg_t index_base;
+  eew_e index_eew;
+  logic [2:0] index_shift;
+  wide_t index_first_wide;
+  wide_t index_last_wide;
+  wide_t index_span;
+  logic [GROUP_W-1:0] index_first;
+  logic [GROUP_W-1:0] index_count_m1;
+
+  always_comb begin
+    indexed = 1'b0;
+    index_base = '0;
+    index_eew = EEW_8;
+    for (int s = NUM_SRCS - 1; s >= 0; s--) begin
+      if (stage_r.src[s].kind == SRC_INDEX) begin
+        indexed = 1'b1;
+        index_base = stage_r.src[s].base;
+        index_eew = stage_r.src[s].eew;
+      end
+    end
+  end
+
+  assign index_shift = group_shift(index_eew);
+  assign index_first_wide = has_steps ? wide_t'(stage_r.vstart) >> index_shift : '0;
+  assign index_last_wide = has_steps ? (wide_t'(stage_r.evl) - wide_t'(1)) >> index_shift : '0;
+  assign index_span = index_last_wide - index_first_wide;
+  assign index_first = GROUP_W'(index_first_wide);
+  assign index_count_m1 = (index_span >= wide_t'(GROUP_REGS)) ? GROUP_W'(GROUP_REGS - 1)
+      : GROUP_W'(index_span);
+
+  // Check the operand shapes
+  // Each operand's highest register offset is taken before the modulo, and the group range
+  // before it is cut.
+  function automatic wide_t top_offset(src_use_e kind, logic [COUNT_W-1:0] count,
+                                       logic [FIELD_W-1:0] nf_m1, wide_t last, wide_t index_last);
+    case (kind)
+      SRC_STEP:   return (wide_t'(nf_m1) << count) + last;
+      SRC_HALF:   return last >> 1;
+      SRC_DOUBLE: return (last << 1) + wide_t'(1);
+      SRC_WHOLE:  return (wide_t'(1) << count) - wide_t'(1);
+      SRC_INDEX:  return index_last;
+      default:    return '0;
+    endcase
+  endfunction
+
+  function automatic logic base_misaligned(vreg_t base, logic [COUNT_W-1:0] count);
+    return (base & vreg_t'((1 << count) - 1)) != '0;
+  endfunction
+
+  wide_t dst_top;
+  wide_t src_top[NUM_SRCS];
+  logic [NUM_SRCS:0] misaligned;
+  logic [NUM_SRCS:0] past_last_reg;
+  logic [NUM_SRCS:0] offset_bad;
+  logic malformed;
+  logic well_formed;
+
+  always_comb begin
+    case (stage_r.dst.kind)
+      DST_STEP: dst_top = top_offset(SRC_STEP, stage_r.dst.count, stage_r.nf_m1, last_wide, '0);
+      default:  dst_top = '0;
+    endcase
+    misaligned[NUM_SRCS] = stage_r.dst.kind != DST_NONE &&
+        base_misaligned(stage_r.dst.base, stage_r.dst.count);
+    past_last_reg[NUM_SRCS] = has_steps && wide_t'(stage_r.dst.base) + dst_top >= wide_t'(NUM_REGS);
+    offset_bad[NUM_SRCS] = has_steps && dst_top >= wide_t'(GROUP_REGS);
+
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      src_top[s] = top_offset(stage_r.src[s].kind, stage_r.src[s].count, stage_r.nf_m1, last_wide,
+                              index_last_wide);
+      misaligned[s] = stage_r.src[s].kind != SRC_NONE &&
+          base_misaligned(stage_r.src[s].base, stage_r.src[s].count);
+      past_last_reg[s] = has_steps
+          && wide_t'(stage_r.src[s].base) + src_top[s] >= wide_t'(NUM_REGS);
+      offset_bad[s] = has_steps && stage_r.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
+          && src_top[s] >= wide_t'(GROUP_REGS);
+    end
+  end
+
+  // A range that reaches past the eighth group cannot name its groups on the step port, so it
+  // is sequenced as malformed even when no operand offset shows it.
+  assign malformed = has_steps && (range_bad || group_past || offset_bad != '0);
+  assign well_formed = !malformed && misaligned == '0 && past_last_reg == '0
+      && !(indexed && index_span >= wide_t'(GROUP_REGS));
+
+  // Build the shape
+  always_comb begin
+    o_alloc_shape = '0;
+    o_alloc_shape.stag = stage_r.stag;
+    o_alloc_shape.fu = stage_r.fu;
+    o_alloc_shape.evl = stage_r.evl;
+    o_alloc_shape.vstart = stage_r.vstart;
+    o_alloc_shape.eew = stage_r.eew;
+    o_alloc_shape.nf_m1 = stage_r.nf_m1;
+    o_alloc_shape.masked = stage_r.masked;
+    o_alloc_shape.malformed = malformed;
+    o_alloc_shape.dst = stage_r.dst;
+    o_alloc_shape.src = stage_r.src;
+    o_alloc_shape.first_group = first_group;
+  end
+
+  // Apply a stop that names the staged instruction
+  stop_t stage_stop;
+
+  assign stage_stop = notice_stop(
+      i_ans_event_valid, i_ans_event, i_irq_accept_valid, i_irq_accept, stage_r.tag
+  );
+
+  always_comb begin
+    o_alloc_end = end_group;
+    if (stage_stop.valid) o_alloc_end = stop_end_group(o_alloc_shape, end_group, stage_stop.elem);
+  end
+
+  // Join the table unless killed
+  logic killed;
+
+  assign killed = i_kill_valid && i_kill_mask[stage_r.tag];
+  assign o_alloc_valid = stage_valid_r && i_rst_n && !killed;
+  assign o_alloc_tag = stage_r.tag;
+  assign o_alloc_write_regs = range_write_regs(o_alloc_shape, o_alloc_end);
+
+  // Describe the operand reads
+  logic owes_beats;
+  logic [GROUP_REGS-1:0] index_pattern;
+
+  assign owes_beats = (stage_r.fu == FU_LOAD || stage_r.fu == FU_STORE) && has_steps
+      && (stage_r.masked || indexed);
+
+  always_comb begin
+    for (int k = 0; k < GROUP_REGS; k++) begin
+      index_pattern[k] = indexed && (GROUP_W'(k) - index_first) <= index_count_m1;
+    end
+  end
+
+  always_comb begin
+    o_alloc_opnd_regs = '0;
+    if (owes_beats) begin
+      o_alloc_opnd_regs = place_regs(index_pattern, index_base);
+      o_alloc_opnd_regs[0] = o_alloc_opnd_regs[0] || stage_r.masked;
+    end
+  end
+
+  assign o_alloc_job_valid = o_alloc_valid && owes_beats;
+
+  always_comb begin
+    o_alloc_job = '0;
+    o_alloc_job.tag = stage_r.tag;
+    o_alloc_job.masked = stage_r.masked;
+    o_alloc_job.indexed = indexed;
+    o_alloc_job.index_base = index_base;
+    o_alloc_job.index_first = index_first;
+    o_alloc_job.index_last = index_first + index_count_m1;
+  end
+
+  // Flag a shape that is not well-formed
+  always_comb begin
+    o_error = '0;
+    o_error[IERR_SHAPE] = o_alloc_valid && !well_formed;
+  end
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  // Stage valid bit
+  localparam int UNGATED_FLOPS = 1;
+
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+
+  assign total_flops   = UNGATED_FLOPS + u_stage_gate.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_stage_gate.enabled_flops;
+`endif
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_dispatch_well_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> well_formed);
+
+  a_end_within_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid |-> o_alloc_end >= group_end_t'(first_group)
+      && o_alloc_end <= group_end_t'(first_group) + group_end_t'(MAX_GROUPS));
+
+  a_no_steps_no_regs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && !has_steps |-> o_alloc_end == '0 && o_alloc_write_regs == '0
+      && o_alloc_opnd_regs == '0 && !o_alloc_job_valid);
+
+  a_job_reads_regs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_job_valid |-> o_alloc_opnd_regs != '0);
+`endif
+
+endmodule
