@@ -1,0 +1,563 @@
+// Lane issue operand reads
+
+module avc_issue_operand
+  import avc_pkg::*;
+  import avc_issue_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    input logic       i_alloc_job_valid,
+    input issue_job_t i_alloc_job,
+
+    input logic [NUM_ENTRIES-1:0] i_entry_cut,
+    input logic [NUM_ENTRIES-1:0] i_entry_free,
+
+    output logic     o_read_cand_valid,
+    output vcu_tag_t o_read_cand_tag,
+    output logic     o_read_cand_live,
+    output vreg_t    o_read_cand_reg,
+    input  logic     i_read_hold,
+
+    output logic     o_read_fire,
+    output vcu_tag_t o_read_tag,
+    output vreg_t    o_read_reg,
+
+    output logic             o_rf_read_valid,
+    output vreg_t            o_rf_read_reg,
+    input  logic  [VLEN-1:0] i_rf_read_data,
+
+    output logic                      o_opnd_valid,
+    output avc_mau_pkg::mau_operand_t o_opnd,
+    input  logic                      i_opnd_ready,
+
+    output logic [ISSUE_ERR_W-1:0] o_error
+);
+
+  localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
+  localparam int BEAT_PTR_W = $clog2(BEAT_DEPTH);
+  localparam int JOB_BITS = $bits(issue_job_t);
+  localparam int BEAT_BITS = $bits(avc_mau_pkg::mau_operand_t);
+  localparam int JOB_CTRL_BITS = 2 * JOB_DEPTH + 2 * (JOB_PTR_W + 1) + 2 + GROUP_W;
+  localparam int BEAT_CTRL_BITS = 2 * BEAT_DEPTH + 2 * (BEAT_PTR_W + 1) + 2 + TAG_W;
+
+  // Pointers carry a wrap bit, so a full ring and an empty one differ
+  typedef logic [JOB_PTR_W:0] job_ptr_t;
+  typedef logic [JOB_PTR_W-1:0] job_slot_t;
+  typedef logic [BEAT_PTR_W:0] beat_ptr_t;
+  typedef logic [BEAT_PTR_W-1:0] beat_slot_t;
+
+  // Job ring
+  job_ptr_t job_head_r;
+  job_ptr_t job_tail_r;
+  logic [JOB_DEPTH-1:0] job_valid_r;
+  logic [JOB_DEPTH-1:0] job_live_r;
+  issue_job_t job_r[JOB_DEPTH];
+
+  // Read position inside the head job
+  logic mask_done_r;
+  logic index_started_r;
+  logic [GROUP_W-1:0] index_next_r;
+
+  // Read in flight, whose data arrives in this cycle
+  logic flight_valid_r;
+  logic flight_live_r;
+  vcu_tag_t flight_tag_r;
+
+  // Beat ring
+  beat_ptr_t beat_head_r;
+  beat_ptr_t beat_tail_r;
+  logic [BEAT_DEPTH-1:0] beat_valid_r;
+  logic [BEAT_DEPTH-1:0] beat_live_r;
+  avc_mau_pkg::mau_operand_t beat_r[BEAT_DEPTH];
+
+  // Apply the retire records and kills to the jobs
+  // A retire record clears the live bit of its tag's job, whose reads continue. A cut without
+  // a retire record kills the live job of the tag.
+  job_ptr_t job_count;
+  job_slot_t job_head_slot;
+  job_slot_t job_last_slot;
+  logic [JOB_DEPTH-1:0] job_free;
+  logic [JOB_DEPTH-1:0] job_kill;
+
+  assign job_count = job_tail_r - job_head_r;
+  assign job_head_slot = job_head_r[JOB_PTR_W-1:0];
+  assign job_last_slot = job_tail_r[JOB_PTR_W-1:0] - job_slot_t'(1);
+
+  always_comb begin
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      job_free[j] = job_valid_r[j] && job_live_r[j] && i_entry_free[job_r[j].tag];
+      job_kill[j] = job_valid_r[j] && job_live_r[j] && i_entry_cut[job_r[j].tag]
+          && !i_entry_free[job_r[j].tag];
+    end
+  end
+
+  // Form the next read of the head job
+  issue_job_t head_job;
+  logic head_valid;
+  logic head_live;
+  logic head_hole;
+  logic read_mask;
+  logic [GROUP_W-1:0] read_index;
+  vreg_t read_reg;
+  logic read_last;
+
+  assign head_job = job_r[job_head_slot];
+  assign head_valid = job_valid_r[job_head_slot];
+  assign head_live = job_live_r[job_head_slot];
+  assign head_hole = job_count != '0 && !head_valid;
+
+  assign read_mask = head_job.masked && !mask_done_r;
+  assign read_index = index_started_r ? index_next_r : head_job.index_first;
+  assign read_reg = read_mask ? '0 : head_job.index_base + vreg_t'(read_index);
+  assign read_last = read_mask ? !head_job.indexed : read_index == head_job.index_last;
+
+  assign o_read_cand_valid = head_valid;
+  assign o_read_cand_tag = head_job.tag;
+  assign o_read_cand_live = head_live;
+  assign o_read_cand_reg = read_reg;
+
+  // Count the beat slots, with the read in flight and a beat leaving now
+  // A read is made only when its data will find a free slot even if no beat leaves in the next
+  // cycle. Counting the beat that leaves in this cycle keeps one beat a cycle flowing with two
+  // slots, at the cost of a path from the ready input to the read.
+  beat_ptr_t beat_count;
+  beat_slot_t beat_head_slot;
+  logic beat_hole;
+  logic beat_take;
+  logic beat_leave;
+  logic room;
+
+  assign beat_count = beat_tail_r - beat_head_r;
+  assign beat_head_slot = beat_head_r[BEAT_PTR_W-1:0];
+  assign beat_hole = beat_count != '0 && !beat_valid_r[beat_head_slot];
+  assign o_opnd_valid = i_rst_n && beat_valid_r[beat_head_slot];
+  assign o_opnd = beat_r[beat_head_slot];
+  assign beat_take = o_opnd_valid && i_opnd_ready;
+  assign beat_leave = beat_take || beat_hole;
+  assign room = int'(beat_count) + int'(flight_valid_r) < BEAT_DEPTH + int'(beat_leave);
+
+  // Make the read
+  // The board's hold counts only while the job's entry is in the block.
+  logic read;
+
+  assign read = i_rst_n && head_valid && room && !(head_live && i_read_hold);
+
+  assign o_rf_read_valid = read;
+  assign o_rf_read_reg = read_reg;
+  assign o_read_fire = read && head_live;
+  assign o_read_tag = head_job.tag;
+  assign o_read_reg = read_reg;
+
+  // Pop the head job after its last read, or when it is a hole or killed
+  logic job_pop;
+
+  assign job_pop = (read && read_last) || head_hole || job_kill[job_head_slot];
+
+  // Roll the tail back over killed jobs at the young end
+  // Kills name the youngest live jobs, so the killed jobs behind the head normally end at the
+  // tail and their slots are reused at once. Killed jobs anywhere else stay as holes that the
+  // head skips.
+  logic [JOB_DEPTH-1:0] job_kill_rest;
+  logic job_kill_suffix;
+  job_ptr_t job_kill_count;
+  job_ptr_t job_tail_cut;
+
+  always_comb begin
+    job_kill_rest = job_kill;
+    job_kill_rest[job_head_slot] = 1'b0;
+    job_kill_suffix = 1'b1;
+    job_kill_count = '0;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      if (job_kill_rest[j] && job_slot_t'(j) != job_last_slot
+          && !job_kill_rest[(j+1)%JOB_DEPTH]) begin
+        job_kill_suffix = 1'b0;
+      end
+      job_kill_count += job_ptr_t'(job_kill_rest[j]);
+    end
+  end
+
+  assign job_tail_cut = job_kill_suffix ? job_tail_r - job_kill_count : job_tail_r;
+
+  // Push the new job
+  // The full check ignores this cycle's pop, which keeps the read out of the push path.
+  logic job_full;
+  logic push;
+  job_slot_t push_slot;
+  logic [JOB_DEPTH-1:0] push_onehot;
+
+  assign job_full = job_tail_cut - job_head_r == job_ptr_t'(JOB_DEPTH);
+  assign push = i_alloc_job_valid && !job_full;
+  assign push_slot = job_tail_cut[JOB_PTR_W-1:0];
+
+  always_comb begin
+    for (int j = 0; j < JOB_DEPTH; j++) push_onehot[j] = push && push_slot == job_slot_t'(j);
+  end
+
+  // Store the job payloads
+  for (genvar j = 0; j < JOB_DEPTH; j++) begin : g_job
+    logic gclk;
+    issue_job_t job_slot_r;
+
+    avc_clock_gate #(
+        .FLOPS(JOB_BITS)
+    ) u_gate (
+        .i_clk    (i_clk),
+        .i_enable (push_onehot[j]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      job_slot_r <= i_alloc_job;
+    end
+
+    assign job_r[j] = job_slot_r;
+  end
+
+  // Update the job ring and the read position
+  logic job_gclk;
+  logic [JOB_DEPTH-1:0] head_onehot;
+
+  logic [JOB_DEPTH-1:0] head_pop;
+
+  always_comb begin
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      head_onehot[j] = job_head_slot == job_slot_t'(j);
+      head_pop[j] = job_pop && head_onehot[j];
+    end
+  end
+
+  avc_clock_gate #(
+      .FLOPS(JOB_CTRL_BITS)
+  ) u_job_gate (
+      .i_clk    (i_clk),
+      .i_enable (!i_rst_n || i_alloc_job_valid || job_count != '0),
+      .i_test_en(i_test_en),
+      .o_gclk   (job_gclk)
+  );
+
+  always_ff @(posedge job_gclk) begin
+    if (!i_rst_n) begin
+      job_head_r <= '0;
+      job_tail_r <= '0;
+      job_valid_r <= '0;
+      job_live_r <= '0;
+      mask_done_r <= 1'b0;
+      index_started_r <= 1'b0;
+      index_next_r <= '0;
+    end else begin
+      job_head_r  <= job_head_r + job_ptr_t'(job_pop);
+      job_tail_r  <= job_tail_cut + job_ptr_t'(push);
+      job_valid_r <= (job_valid_r & ~job_kill & ~head_pop) | push_onehot;
+      job_live_r  <= (job_live_r & job_valid_r & ~job_free & ~job_kill & ~head_pop) | push_onehot;
+      if (job_pop) begin
+        mask_done_r <= 1'b0;
+        index_started_r <= 1'b0;
+      end else if (read && read_mask) begin
+        mask_done_r <= 1'b1;
+      end else if (read) begin
+        index_started_r <= 1'b1;
+        index_next_r <= read_index + GROUP_W'(1);
+      end
+    end
+  end
+
+  // Apply the retire records and kills to the read in flight and the beats
+  logic flight_kill;
+  logic [BEAT_DEPTH-1:0] beat_free;
+  logic [BEAT_DEPTH-1:0] beat_kill;
+
+  assign flight_kill = flight_valid_r && flight_live_r && i_entry_cut[flight_tag_r]
+      && !i_entry_free[flight_tag_r];
+
+  always_comb begin
+    for (int e = 0; e < BEAT_DEPTH; e++) begin
+      beat_free[e] = beat_valid_r[e] && beat_live_r[e] && i_entry_free[beat_r[e].tag];
+      beat_kill[e] = beat_valid_r[e] && beat_live_r[e] && i_entry_cut[beat_r[e].tag]
+          && !i_entry_free[beat_r[e].tag];
+    end
+  end
+
+  // Pop the head beat when it is taken, a hole or killed
+  // A killed beat can still be taken in the broadcast cycle, and the MAU drops it.
+  logic beat_pop;
+  beat_slot_t beat_last_slot;
+  logic [BEAT_DEPTH-1:0] beat_head_onehot;
+
+  assign beat_pop = beat_leave || beat_kill[beat_head_slot];
+  assign beat_last_slot = beat_tail_r[BEAT_PTR_W-1:0] - beat_slot_t'(1);
+
+  always_comb begin
+    for (int e = 0; e < BEAT_DEPTH; e++) beat_head_onehot[e] = beat_head_slot == beat_slot_t'(e);
+  end
+
+  // Roll the beat tail back over killed beats at the young end
+  logic [BEAT_DEPTH-1:0] beat_kill_rest;
+  logic beat_kill_suffix;
+  beat_ptr_t beat_kill_count;
+  beat_ptr_t beat_tail_cut;
+
+  always_comb begin
+    beat_kill_rest   = beat_kill & ~beat_head_onehot;
+    beat_kill_suffix = 1'b1;
+    beat_kill_count  = '0;
+    for (int e = 0; e < BEAT_DEPTH; e++) begin
+      if (beat_kill_rest[e] && beat_slot_t'(e) != beat_last_slot
+          && !beat_kill_rest[(e+1)%BEAT_DEPTH]) begin
+        beat_kill_suffix = 1'b0;
+      end
+      beat_kill_count += beat_ptr_t'(beat_kill_rest[e]);
+    end
+  end
+
+  assign beat_tail_cut = beat_kill_suffix ? beat_tail_r - beat_kill_count : beat_tail_r;
+
+  // Write the returned data into the tail slot
+  logic beat_write;
+  beat_slot_t write_slot;
+  logic [BEAT_DEPTH-1:0] write_onehot;
+
+  assign beat_write = flight_valid_r && !flight_kill;
+  assign write_slot = beat_tail_cut[BEAT_PTR_W-1:0];
+
+  always_comb begin
+    for (int e = 0; e < BEAT_DEPTH; e++) begin
+      write_onehot[e] = beat_write && write_slot == beat_slot_t'(e);
+    end
+  end
+
+  for (genvar e = 0; e < BEAT_DEPTH; e++) begin : g_beat
+    logic gclk;
+    avc_mau_pkg::mau_operand_t beat_slot_r;
+
+    avc_clock_gate #(
+        .FLOPS(BEAT_BITS)
+    ) u_gate (
+        .i_clk    (i_clk),
+        .i_enable (write_onehot[e]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      beat_slot_r.tag  <= flight_tag_r;
+      beat_slot_r.data <= i_rf_read_data;
+    end
+
+    assign beat_r[e] = beat_slot_r;
+  end
+
+  // Update the beat ring and the read in flight
+  // A read of a job killed in this cycle is made but leaves nothing in flight.
+  logic beat_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(BEAT_CTRL_BITS)
+  ) u_beat_gate (
+      .i_clk    (i_clk),
+      .i_enable (!i_rst_n || read || flight_valid_r || beat_count != '0),
+      .i_test_en(i_test_en),
+      .o_gclk   (beat_gclk)
+  );
+
+  always_ff @(posedge beat_gclk) begin
+    if (!i_rst_n) begin
+      beat_head_r <= '0;
+      beat_tail_r <= '0;
+      beat_valid_r <= '0;
+      beat_live_r <= '0;
+      flight_valid_r <= 1'b0;
+      flight_live_r <= 1'b0;
+      flight_tag_r <= '0;
+    end else begin
+      beat_head_r <= beat_head_r + beat_ptr_t'(beat_pop);
+      beat_tail_r <= beat_tail_cut + beat_ptr_t'(beat_write);
+      beat_valid_r <= (beat_valid_r & ~beat_kill & ~(beat_head_onehot & {BEAT_DEPTH{beat_pop}}))
+          | write_onehot;
+      beat_live_r <= (beat_live_r & beat_valid_r & ~beat_free & ~beat_kill
+          & ~(beat_head_onehot & {BEAT_DEPTH{beat_pop}}))
+          | (write_onehot & {BEAT_DEPTH{flight_live_r && !i_entry_free[flight_tag_r]}});
+      flight_valid_r <= read && !job_kill[job_head_slot];
+      flight_live_r <= head_live && !job_free[job_head_slot];
+      flight_tag_r <= head_job.tag;
+    end
+  end
+
+  // Flag a job that finds the ring full
+  always_comb begin
+    o_error = '0;
+    o_error[IERR_JOB_OVERFLOW] = i_alloc_job_valid && job_full;
+  end
+
+  // Count the flops clocked in this cycle
+`ifndef SYNTHESIS
+  int unsigned total_flops;
+  int unsigned enabled_flops;
+  int unsigned job_total[JOB_DEPTH];
+  int unsigned job_enabled[JOB_DEPTH];
+  int unsigned beat_total[BEAT_DEPTH];
+  int unsigned beat_enabled[BEAT_DEPTH];
+
+  for (genvar j = 0; j < JOB_DEPTH; j++) begin : g_job_count
+    assign job_total[j]   = g_job[j].u_gate.total_flops;
+    assign job_enabled[j] = g_job[j].u_gate.enabled_flops;
+  end
+
+  for (genvar e = 0; e < BEAT_DEPTH; e++) begin : g_beat_count
+    assign beat_total[e]   = g_beat[e].u_gate.total_flops;
+    assign beat_enabled[e] = g_beat[e].u_gate.enabled_flops;
+  end
+
+  always_comb begin
+    total_flops   = u_job_gate.total_flops + u_beat_gate.total_flops;
+    enabled_flops = u_job_gate.enabled_flops + u_beat_gate.enabled_flops;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      total_flops += job_total[j];
+      enabled_flops += job_enabled[j];
+    end
+    for (int e = 0; e < BEAT_DEPTH; e++) begin
+      total_flops += beat_total[e];
+      enabled_flops += beat_enabled[e];
+    end
+  end
+`endif
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Follow each job by tag and push count, apart from the live bits above
+  localparam int GEN_W = 8;
+
+  typedef logic [GEN_W-1:0] gen_t;
+
+  gen_t tag_gen_r[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] tag_live_r;
+  logic [NUM_ENTRIES-1:0] tag_dead_r;
+  gen_t dead_gen_r[NUM_ENTRIES];
+  gen_t job_gen_r[JOB_DEPTH];
+  gen_t flight_gen_r;
+  gen_t beat_gen_r[BEAT_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_live_r <= '0;
+      tag_dead_r <= '0;
+      for (int t = 0; t < NUM_ENTRIES; t++) tag_gen_r[t] <= '0;
+    end else begin
+      for (int t = 0; t < NUM_ENTRIES; t++) begin
+        if (tag_live_r[t] && i_entry_cut[t]) begin
+          tag_live_r[t] <= 1'b0;
+          if (!i_entry_free[t]) begin
+            tag_dead_r[t] <= 1'b1;
+            dead_gen_r[t] <= tag_gen_r[t];
+          end
+        end
+        if (push && i_alloc_job.tag == vcu_tag_t'(t)) begin
+          tag_live_r[t] <= 1'b1;
+          tag_gen_r[t]  <= tag_gen_r[t] + gen_t'(1);
+        end
+      end
+    end
+    if (push) job_gen_r[push_slot] <= tag_gen_r[i_alloc_job.tag] + gen_t'(1);
+    if (read) flight_gen_r <= job_gen_r[job_head_slot];
+    if (beat_write) beat_gen_r[write_slot] <= flight_gen_r;
+  end
+
+  logic read_killed;
+  logic beat_killed;
+  logic data_killed;
+
+  assign read_killed = tag_dead_r[head_job.tag]
+      && dead_gen_r[head_job.tag] == job_gen_r[job_head_slot];
+  assign beat_killed = tag_dead_r[o_opnd.tag]
+      && dead_gen_r[o_opnd.tag] == beat_gen_r[beat_head_slot];
+  assign data_killed = tag_dead_r[flight_tag_r] && dead_gen_r[flight_tag_r] == flight_gen_r;
+
+  // Find the slots between each ring's pointers
+  logic [JOB_DEPTH-1:0] job_inside;
+  logic [BEAT_DEPTH-1:0] beat_inside;
+  logic [NUM_ENTRIES-1:0] live_tags;
+  logic live_tag_twice;
+
+  always_comb begin
+    live_tags = '0;
+    live_tag_twice = 1'b0;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      job_slot_t job_offset;
+      job_offset = job_slot_t'(j) - job_head_slot;
+      job_inside[j] = job_ptr_t'(job_offset) < job_count || job_count == job_ptr_t'(JOB_DEPTH);
+      if (job_valid_r[j] && job_live_r[j]) begin
+        if (live_tags[job_r[j].tag]) live_tag_twice = 1'b1;
+        live_tags[job_r[j].tag] = 1'b1;
+      end
+    end
+    for (int e = 0; e < BEAT_DEPTH; e++) begin
+      beat_slot_t beat_offset;
+      beat_offset = beat_slot_t'(e) - beat_head_slot;
+      beat_inside[e] = beat_ptr_t'(beat_offset) < beat_count;
+    end
+  end
+
+  a_read_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rf_read_valid && !o_opnd_valid);
+
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_opnd_valid && !i_opnd_ready && !beat_kill[beat_head_slot] |=> o_opnd_valid && $stable(
+      o_opnd
+  ));
+
+  a_no_read_after_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rf_read_valid |-> !read_killed);
+
+  a_no_beat_after_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_opnd_valid |-> !beat_killed);
+
+  a_no_data_after_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_write |-> !data_killed);
+
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_write |-> beat_tail_cut - (beat_head_r + beat_ptr_t'(beat_pop))
+      < beat_ptr_t'(BEAT_DEPTH));
+
+  a_beats_within_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_count <= beat_ptr_t'(BEAT_DEPTH)
+      && int'(beat_count) + int'(flight_valid_r) <= BEAT_DEPTH);
+
+  a_beat_slots_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (beat_valid_r & ~beat_inside) == '0 && (beat_live_r & ~beat_valid_r) == '0);
+
+  a_jobs_within_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_count <= job_ptr_t'(JOB_DEPTH));
+
+  a_job_slots_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (job_valid_r & ~job_inside) == '0 && (job_live_r & ~job_valid_r) == '0);
+
+  a_one_live_job_per_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !live_tag_twice);
+
+  a_live_jobs_of_live_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_tags & ~tag_live_r) == '0);
+
+  a_live_after_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && head_live |-> (job_valid_r & ~job_live_r) == '0);
+
+  a_job_owes_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_job_valid |-> i_alloc_job.masked || i_alloc_job.indexed);
+
+  a_push_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> !job_valid_r[push_slot] || job_kill[push_slot]);
+
+  a_no_job_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_job_valid && job_full));
+`endif
+
+endmodule
