@@ -115,8 +115,11 @@ module avc_mau_operand
   logic killed_beat;
   logic beat_error;
 
-  assign o_opnd_ready = i_rst_n && (!expect_valid || discard[expect_rec]
-      || (owe_mask_r[expect_rec] ? mask_room : index_room));
+  // While no record owes a beat, only a beat of a killed tag is taken. A beat can arrive before
+  // its instruction, and it must wait for its record rather than be dropped as unexpected.
+  assign o_opnd_ready = i_rst_n && (expect_valid
+      ? discard[expect_rec] || (owe_mask_r[expect_rec] ? mask_room : index_room)
+      : i_opnd_valid && i_drain_killed[i_opnd.tag]);
   assign take = i_opnd_valid && o_opnd_ready;
   assign match = expect_valid && (i_opnd.tag == i_rec[expect_rec].tag)
       && !i_rec_kill_now[expect_rec];
@@ -366,6 +369,10 @@ module avc_mau_operand
 
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !beat_error);
+
+  a_unowed_beat_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && !expect_valid |-> i_drain_killed[i_opnd.tag]);
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
