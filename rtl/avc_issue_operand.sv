@@ -139,14 +139,16 @@ module avc_issue_operand
   assign room = int'(beat_count) + int'(flight_valid_r) < BEAT_DEPTH + int'(beat_leave);
 
   // Make the read
-  // The board's hold counts only while the job's entry is in the block.
+  // The board's hold counts only while the job's entry is in the block. No read is reported to
+  // the board for an entry that leaves in this cycle, because a dispatch can give its tag to a
+  // new entry whose operand reads must stay marked.
   logic read;
 
   assign read = i_rst_n && head_valid && room && !(head_live && i_read_hold);
 
   assign o_rf_read_valid = read;
   assign o_rf_read_reg = read_reg;
-  assign o_read_fire = read && head_live;
+  assign o_read_fire = read && head_live && !i_entry_cut[head_job.tag];
   assign o_read_tag = head_job.tag;
   assign o_read_reg = read_reg;
 
