@@ -103,15 +103,26 @@ module avc_issue_operand
   vreg_t read_reg;
   logic read_last;
 
-  assign head_job = job_r[job_head_slot];
+  assign head_job   = job_r[job_head_slot];
   assign head_valid = job_valid_r[job_head_slot];
-  assign head_live = job_live_r[job_head_slot];
-  assign head_hole = job_count != '0 && !head_valid;
+  assign head_live  = job_live_r[job_head_slot];
+  assign head_hole  = job_count != '0 && !head_valid;
 
-  assign read_mask = head_job.masked && !mask_done_r;
+  assign read_mask  = head_job.masked && !mask_done_r;
   assign read_index = index_started_r ? index_next_r : head_job.index_first;
-  assign read_reg = read_mask ? '0 : head_job.index_base + vreg_t'(read_index);
-  assign read_last = read_mask ? !head_job.indexed : read_index == head_job.index_last;
+  assign read_reg   = read_mask ? '0 : head_job.index_base + vreg_t'(read_index);
+  assign read_last  = read_mask ? !head_job.indexed : read_index == head_job.index_last;
+
+  // Find a mask read whose register the job reads again as an index register
+  // Only the later read is reported to the board, so v0 stays in the entry's operand reads
+  // until its last read.
+  vreg_t mask_offset;
+  logic  mask_again;
+
+  assign mask_offset = '0 - head_job.index_base;
+  assign mask_again = read_mask && head_job.indexed && mask_offset < vreg_t'(GROUP_REGS)
+      && GROUP_W'(mask_offset) >= head_job.index_first
+      && GROUP_W'(mask_offset) <= head_job.index_last;
 
   assign o_read_cand_valid = head_valid;
   assign o_read_cand_tag = head_job.tag;
@@ -148,7 +159,7 @@ module avc_issue_operand
 
   assign o_rf_read_valid = read;
   assign o_rf_read_reg = read_reg;
-  assign o_read_fire = read && head_live && !i_entry_cut[head_job.tag];
+  assign o_read_fire = read && head_live && !i_entry_cut[head_job.tag] && !mask_again;
   assign o_read_tag = head_job.tag;
   assign o_read_reg = read_reg;
 
