@@ -20,6 +20,7 @@ package avc_mau_tb_pkg;
   `include "mau_coverage.svh"
   `include "mau_random_tests.svh"
   `include "mau_directed_tests.svh"
+  `include "mau_operand_tests.svh"
   `include "mau_figure_tests.svh"
 
 endpackage

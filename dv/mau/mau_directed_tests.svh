@@ -757,12 +757,19 @@ class mau_errors_test extends mau_directed_test;
 
   virtual task run(mau_env env);
     mau_op ops[$];
+    int gap = env.knobs.opnd_gap_pct;
     $assertoff(0, tb_mau.dut);
     env.expected_errors = '1;
     for (kind = 0; kind < MAU_ERR_W; kind++) begin
+      // A stray beat is taken only while a record owes beats, so slow the indexed load's beats down
+      env.knobs.opnd_gap_pct = kind == MERR_OPERAND ? 90 : gap;
       for (int i = 0; i < 4; i++) begin
         ops.push_back(send(env, make(i % 2, i == 2 ? MEM_INDEXED : MEM_UNIT, EEW_32, 20, page(kind * 8 + i))));
         if (i == 2) for (int k = 0; k < 20; k++) ops[$].index[k] = VA_W'(k * 12);
+        if (i == 2 && kind == MERR_OPERAND) begin
+          ops[$].idx_eew = EEW_64;
+          ops[$].masked = 1'b1;
+        end
       end
       env.wait_cycles(6);
       injected = 1'b0;
@@ -796,7 +803,7 @@ class mau_errors_test extends mau_directed_test;
       end
       MERR_OPERAND: begin
         // Beat for a tag that owns no instruction and was not killed
-        if (in.opnd_valid) return;
+        if (in.opnd_valid || !env.vcu.records_owe()) return;
         in.opnd_valid = 1'b1;
         in.opnd.tag = vcu_tag_t'(env.vcu.next_tag + 3);
         env.vcu.foreign_beat = 1'b1;

@@ -332,6 +332,8 @@ class mau_env;
     $display("stats: TLB requests %0d responses %0d, beats %0d, loads returned %0d dropped %0d, killed tags presented in the broadcast cycle: instructions %0d beats %0d",
              tlb.requests, tlb.responses, vcu.beats, mem.returned, mem.dropped, vcu.killed_instr_presented,
              vcu.killed_beat_presented);
+    $display("stats: beats held ahead of their instruction in %0d cycles, killed beats taken with no beat owed %0d",
+             vcu.early_held, vcu.killed_beats_dropped);
     $display("figure: latest report for a killed tag %0d cycles after the broadcast (target 2, -1 when none came)",
              sb.kill_report_late);
     return sb.verdict();

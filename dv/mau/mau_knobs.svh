@@ -38,6 +38,9 @@ class mau_knobs;
   int irq_pm;
   bit refetch;
 
+  // Instructions whose beats may come before the instruction is taken, off unless a test sets it
+  int early_beat_pct;
+
   // Run control, set by the test
   int num_ops = 300;
   bit random_traffic = 1'b1;
@@ -85,11 +88,12 @@ class mau_knobs;
   function string describe();
     return $sformatf({"gaps instr %0d%% opnd %0d%% dispatch %0d%% resolve %0d release %0d%% retire %0d event %0d ",
                       "arith %0d%% tlb ready %0d%% hit %0d%% miss %0d mem %0d%% store %0d%% seg %0d%% masked %0d%% ",
-                      "vstart %0d%% short %0d%% misalign %0d%% fault %0d%% mix %0d/%0d/%0d/%0d/%0d/%0d flush %0d irq %0d"},
+                      "vstart %0d%% short %0d%% misalign %0d%% fault %0d%% mix %0d/%0d/%0d/%0d/%0d/%0d flush %0d irq %0d ",
+                      "early beats %0d%%"},
                      instr_gap_pct, opnd_gap_pct, dispatch_gap_pct, resolve_delay_max, release_pct, retire_delay_max,
                      event_delay_max, phantom_pct, tlb_ready_pct, tlb_hit_pct, tlb_miss_max, mem_ready_pct,
                      store_pct, segment_pct, masked_pct, vstart_pct, short_pct, misalign_pct, fault_pct,
                      weight_unit, weight_strided, weight_indexed, weight_fof, weight_whole, weight_mask, flush_pm,
-                     irq_pm);
+                     irq_pm, early_beat_pct);
   endfunction
 endclass

@@ -57,6 +57,10 @@ class mau_op;
   int present_cycle;
   int seed;
   int beats_left;
+  bit early_beats;
+  int first_beat_cycle = -1;
+  int first_beat_taken = -1;
+  int beat_held;
 
   // Test controls of the VCU model
   bit hold_release;

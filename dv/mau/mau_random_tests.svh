@@ -103,3 +103,22 @@ class mau_random_stress_test extends mau_random_kills_test;
     env.knobs.vstart_pct = urange(10, 30);
   endfunction
 endclass
+
+// Beats presented before their instruction is taken, with stores that fill the records and kills
+class mau_random_early_beats_test extends mau_random_kills_test;
+  `mau_register_test(mau_random_early_beats_test, "mau_random_early_beats")
+
+  virtual function void configure_more(mau_env env);
+    super.configure_more(env);
+    env.knobs.num_ops = 300;
+    env.knobs.early_beat_pct = urange(50, 100);
+    env.knobs.store_pct = urange(40, 70);
+    env.knobs.release_pct = urange(20, 60);
+    env.knobs.masked_pct = urange(30, 60);
+    env.knobs.weight_indexed = urange(6, 12);
+  endfunction
+
+  virtual function void final_check(mau_env env);
+    env.sb.check(env.vcu.early_held > 0, "no beat was held ahead of its instruction");
+  endfunction
+endclass

@@ -26,6 +26,7 @@ class mau_vcu_follower extends mau_vcu_model;
     op.disp_cycle = cycle;
     op.seed = $urandom();
     op.present_cycle = cycle + 1;
+    op.early_beats = knobs.early_beat_pct > 0 && chance(knobs.early_beat_pct);
     op.release_limit = op.vstart;
     op.release_before = op.vstart;
     op.frontier = op.vstart;

@@ -26,6 +26,11 @@ class mau_vcu_model;
   bit beat_presenting;
   bit foreign_instr;
   bit foreign_beat;
+  bit hold_instr;
+
+  // Drain window as the MAU sees it on its kill input
+  int window_end = -1;
+  logic [NUM_ENTRIES-1:0] window_tags;
 
   // Notices for the next cycle
   bit kill_next;
@@ -65,6 +70,8 @@ class mau_vcu_model;
   int retire_kill_same_cycle;
   int killed_instr_presented;
   int killed_beat_presented;
+  int early_held;
+  int killed_beats_dropped;
 
   function new(mau_knobs knobs, mau_scoreboard sb, mau_ref_model model, mau_tlb_model tlb);
     this.knobs = knobs;
@@ -99,6 +106,8 @@ class mau_vcu_model;
     beat_presenting = 1'b0;
     next_tag = 0;
     drain_end = -1;
+    window_end = -1;
+    window_tags = '0;
     kill_next = 1'b0;
     event_next = 1'b0;
     irq_next = 1'b0;
@@ -142,14 +151,15 @@ class mau_vcu_model;
 
     // Instruction source holds a presented instruction until it is taken
     if (instr_q.size() > 0 && cycle >= instr_q[0].present_cycle
-        && (instr_presenting || !chance(knobs.instr_gap_pct))) begin
+        && (instr_presenting || !hold_instr && !chance(knobs.instr_gap_pct))) begin
       instr_presenting = 1'b1;
       in.instr_valid = 1'b1;
       in.instr = instr_q[0].payload();
     end
-    if (beat_op.size() > 0 && beat_op[0].accepted && cycle > beat_op[0].intake_cycle
-        && (beat_presenting || !chance(knobs.opnd_gap_pct))) begin
+    // Operand source holds a presented beat too, and may present it before the instruction is taken
+    if (beat_op.size() > 0 && beat_due(beat_op[0]) && (beat_presenting || !chance(knobs.opnd_gap_pct))) begin
       beat_presenting = 1'b1;
+      if (beat_op[0].first_beat_cycle < 0) beat_op[0].first_beat_cycle = cycle;
       in.opnd_valid = 1'b1;
       in.opnd.tag = beat_op[0].tag;
       in.opnd.data = beat_data[0];
@@ -167,8 +177,58 @@ class mau_vcu_model;
     in.ret = ret_next ? ret_payload : random_retire_t();
   endfunction
 
+  function bit beat_due(mau_op op);
+    if (op.early_beats) return cycle >= op.present_cycle;
+    return op.accepted && cycle > op.intake_cycle;
+  endfunction
+
+  // A record taken before this cycle that still owes a beat
+  function bit records_owe();
+    foreach (beat_op[i])
+      if (beat_op[i].accepted && !beat_op[i].dead_at(cycle)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Operand ready while no record owes a beat, which is high exactly for a beat of a killed tag
+  // A record owes from the cycle after its transfer, so a record taken in this cycle owes nothing yet.
+  function void check_opnd_ready(mau_in_t in, mau_out_t out);
+    bit beat = in.opnd_valid === 1'b1;
+    bit ready = out.opnd_ready === 1'b1;
+    bit killed_tag;
+    mau_op own = beat && !foreign_beat && beat_op.size() > 0 ? beat_op[0] : null;
+
+    // Track the window from the kill input
+    if (cycle > window_end) window_tags = '0;
+    if (in.kill_valid === 1'b1) begin
+      window_tags |= in.kill_mask;
+      window_end = cycle + KILL_DRAIN - 1;
+    end
+    killed_tag = beat && window_tags[in.opnd.tag];
+    if (records_owe()) return;
+
+    if (killed_tag) begin
+      if (ready) killed_beats_dropped++;
+      else sb.fail($sformatf("beat of tag %0d, killed in the drain window, held while no record owes a beat",
+                             in.opnd.tag));
+    end else if (beat) begin
+      if (!ready) begin
+        if (own != null && !own.accepted) begin
+          early_held++;
+          own.beat_held++;
+        end
+      end else begin
+        sb.fail($sformatf("beat of tag %0d%s taken while no record owes a beat and no drain window names the tag",
+                          in.opnd.tag, own == null ? "" :
+                          $sformatf(" (%s, %s)", own.name(), own.accepted ? "taken in this cycle" : "not taken yet")));
+      end
+    end else if (ready) begin
+      sb.fail("o_opnd_ready high with no beat presented while no record owes a beat");
+    end
+  endfunction
+
   // Transfers of the cycle and the sources' view of the kill
   function void observe(mau_in_t in, mau_out_t out);
+    check_opnd_ready(in, out);
     if (in.instr_valid === 1'b1 && out.instr_ready === 1'b1 && !foreign_instr) begin
       mau_op op = instr_q.pop_front();
       instr_presenting = 1'b0;
@@ -179,6 +239,7 @@ class mau_vcu_model;
     if (in.opnd_valid === 1'b1 && out.opnd_ready === 1'b1 && !foreign_beat) begin
       mau_op op = beat_op.pop_front();
       void'(beat_data.pop_front());
+      if (op.first_beat_taken < 0) op.first_beat_taken = cycle;
       op.beats_left--;
       beat_presenting = 1'b0;
       beats++;
@@ -519,6 +580,7 @@ class mau_vcu_model;
     op.disp_cycle = cycle;
     op.seed = $urandom();
     op.present_cycle = cycle + 1 + (chance(knobs.instr_gap_pct) ? urange(0, 3) : 0);
+    op.early_beats = knobs.early_beat_pct > 0 && chance(knobs.early_beat_pct);
     op.release_limit = op.vstart;
     op.release_before = op.vstart;
     op.frontier = op.vstart;
