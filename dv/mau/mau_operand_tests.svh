@@ -129,7 +129,8 @@ class mau_i3_early_beats_test extends mau_early_beat_test;
 endclass
 
 // A beat of a killed tag while no record owes beats: in the broadcast cycle, later in the drain
-// window, and in a window that a second broadcast extends
+// window, in a window that a second broadcast extends, and after the window until a new broadcast
+// names the tag again
 class mau_i3_killed_beat_test extends mau_early_beat_test;
   `mau_register_test(mau_i3_killed_beat_test, "mau_i3_killed_beat")
 
@@ -138,8 +139,10 @@ class mau_i3_killed_beat_test extends mau_early_beat_test;
   int stray_to = NEVER;
   int window_last = NEVER;
   vcu_tag_t stray_tag;
+  logic [VLEN-1:0] stray_data;
   int extra_kill_cycle = NEVER;
   vcu_tag_t extra_kill_tag;
+  int rekill_cycle = NEVER;
   int broadcast_taken;
   int stray_taken;
   int stray_held;
@@ -177,15 +180,19 @@ class mau_i3_killed_beat_test extends mau_early_beat_test;
                                   env.vcu.all_ops[i].name()));
       end
 
-      // Stray beats of the killed tag inside the window and for three cycles after it
+      // Stray beats of the killed tag inside the window, then one held for three cycles after it
+      // until a broadcast names the tag again
       if (round > 0) begin
         stray_from = killed.kill_cycle + 1;
-        stray_to = window_last + 3;
+        rekill_cycle = window_last + 4;
+        stray_to = rekill_cycle;
+        stray_data = {VLEN / 32{$urandom()}};
       end
-      while (env.cycle <= window_last + 4) env.wait_cycles(1);
+      while (env.cycle <= window_last + 4 + KILL_DRAIN) env.wait_cycles(1);
       stray_from = NEVER;
       stray_to = NEVER;
       extra_kill_cycle = NEVER;
+      rekill_cycle = NEVER;
       env.wait_cycles(5);
     end
     $display("cycle %0d: release the stores", env.cycle);
@@ -193,14 +200,15 @@ class mau_i3_killed_beat_test extends mau_early_beat_test;
   endtask
 
   virtual function void drive(mau_env env, ref mau_in_t in);
-    if (env.cycle == extra_kill_cycle) begin
+    if (env.cycle == extra_kill_cycle || env.cycle == rekill_cycle) begin
       in.kill_valid = 1'b1;
       in.kill_mask = '0;
-      in.kill_mask[extra_kill_tag] = 1'b1;
+      in.kill_mask[env.cycle == rekill_cycle ? stray_tag : extra_kill_tag] = 1'b1;
     end
     if (env.cycle >= stray_from && env.cycle <= stray_to && !in.opnd_valid) begin
       in.opnd_valid = 1'b1;
       in.opnd.tag = stray_tag;
+      in.opnd.data = stray_data;
       env.vcu.foreign_beat = 1'b1;
     end
   endfunction
@@ -214,7 +222,7 @@ class mau_i3_killed_beat_test extends mau_early_beat_test;
       if (taken) broadcast_taken++;
     end
     if (env.vcu.foreign_beat && in.opnd_valid) begin
-      if (env.cycle <= window_last) begin
+      if (env.cycle <= window_last || env.cycle == rekill_cycle) begin
         env.sb.check(taken, $sformatf("beat of tag %0d, killed in the window that ends in cycle %0d, not taken",
                                       in.opnd.tag, window_last));
         if (taken) stray_taken++;
@@ -230,8 +238,8 @@ class mau_i3_killed_beat_test extends mau_early_beat_test;
     $display("stats: killed beats taken in the broadcast cycle %0d, later in the window %0d, held after it %0d",
              broadcast_taken, stray_taken, stray_held);
     env.sb.check(broadcast_taken == 3, $sformatf("%0d of 3 beats taken in their broadcast cycle", broadcast_taken));
-    env.sb.check(stray_taken == 2 * (KILL_DRAIN - 1) + 2,
-                 $sformatf("%0d of %0d stray beats taken inside the window", stray_taken, 2 * (KILL_DRAIN - 1) + 2));
+    env.sb.check(stray_taken == 2 * (KILL_DRAIN - 1) + 4,
+                 $sformatf("%0d of %0d stray beats taken inside a window", stray_taken, 2 * (KILL_DRAIN - 1) + 4));
     env.sb.check(stray_held == 6, $sformatf("%0d of 6 stray beats held after the window", stray_held));
   endfunction
 endclass
@@ -300,5 +308,67 @@ class mau_i3_hold_early_beat_test extends mau_early_beat_test;
   virtual function void extra_check(mau_env env);
     env.sb.check(window_held == KILL_DRAIN, $sformatf("beat held in %0d of the %0d cycles of the drain window",
                                                      window_held, KILL_DRAIN));
+  endfunction
+endclass
+
+// Ready in the broadcast cycle of a record that owed beats, by the letter of the rule: the killed
+// record owes nothing from that cycle, so a killed beat is taken and ready is low with no beat
+class mau_i3_kill_cycle_ready_test extends mau_early_beat_test;
+  `mau_register_test(mau_i3_kill_cycle_ready_test, "mau_i3_kill_cycle_ready")
+
+  mau_op killed;
+  int checked;
+
+  virtual function void more_setup(mau_env env);
+    env.vcu.strict_kill_cycle = 1'b1;
+    env.knobs.opnd_gap_pct = 0;
+  endfunction
+
+  virtual task run(mau_env env);
+    for (int round = 0; round < 4; round++) begin
+      mau_op after;
+      bit full = round < 2;
+      int still = 0;
+
+      // A full index buffer holds the next beat on the port, or the source holds the next beat back
+      env.tlb.hold = full;
+      killed = indexed_load(round * 10, EEW_64, 32);
+      void'(send(env, killed));
+      env.wait_intake(killed);
+      for (int i = 0; i < 400 && still < 5; i++) begin
+        int left = killed.beats_left;
+        if (!full && killed.beats_left <= 6) break;
+        env.wait_cycles(1);
+        still = env.vcu.beat_presenting && killed.beats_left == left ? still + 1 : 0;
+      end
+      // Held beats leave the buffers free, so that only the killed record holds ready up
+      env.vcu.hold_beats = !full;
+      env.wait_cycles(full ? 2 : 20);
+      $display("cycle %0d: %s owes %0d beats, %s; flush it", env.cycle, killed.name(), killed.beats_left,
+               env.vcu.beat_presenting ? "one held on the port" : "none presented");
+      env.vcu.flush_from = killed;
+      env.vcu.flush_request = 1'b1;
+      while (!killed.killed) env.wait_cycles(1);
+      env.wait_cycles(KILL_DRAIN);
+      env.vcu.hold_beats = 1'b0;
+      env.tlb.hold = 1'b0;
+
+      // The port serves the next instruction
+      after = indexed_load(round * 10 + 5, EEW_16, 24, 1'b1);
+      void'(send(env, after));
+      expect_stop(after, ANS_NONE);
+      wait_done(env, after);
+    end
+  endtask
+
+  virtual function void observe(mau_env env, mau_in_t in, mau_out_t out);
+    if (killed == null || env.cycle != killed.kill_cycle) return;
+    checked++;
+    $display("cycle %0d: broadcast of %s, beat %s, ready %b", env.cycle, killed.name(),
+             in.opnd_valid ? $sformatf("of tag %0d", in.opnd.tag) : "none", out.opnd_ready);
+  endfunction
+
+  virtual function void extra_check(mau_env env);
+    env.sb.check(checked == 4, $sformatf("%0d of 4 broadcast cycles seen", checked));
   endfunction
 endclass

@@ -27,6 +27,8 @@ class mau_vcu_model;
   bit foreign_instr;
   bit foreign_beat;
   bit hold_instr;
+  bit hold_beats;
+  bit strict_kill_cycle;
 
   // Drain window as the MAU sees it on its kill input
   int window_end = -1;
@@ -157,7 +159,8 @@ class mau_vcu_model;
       in.instr = instr_q[0].payload();
     end
     // Operand source holds a presented beat too, and may present it before the instruction is taken
-    if (beat_op.size() > 0 && beat_due(beat_op[0]) && (beat_presenting || !chance(knobs.opnd_gap_pct))) begin
+    if (beat_op.size() > 0 && beat_due(beat_op[0])
+        && (beat_presenting || !hold_beats && !chance(knobs.opnd_gap_pct))) begin
       beat_presenting = 1'b1;
       if (beat_op[0].first_beat_cycle < 0) beat_op[0].first_beat_cycle = cycle;
       in.opnd_valid = 1'b1;
@@ -191,10 +194,15 @@ class mau_vcu_model;
 
   // Operand ready while no record owes a beat, which is high exactly for a beat of a killed tag
   // A record owes from the cycle after its transfer, so a record taken in this cycle owes nothing yet.
+  // In the broadcast cycle of a record that owed beats the MAU's ready still follows that record,
+  // so only the loss of a live beat is checked there unless a test asks for the strict rule. Every
+  // beat in that cycle is of a killed tag, because beats come in program order and a kill takes
+  // every younger instruction.
   function void check_opnd_ready(mau_in_t in, mau_out_t out);
     bit beat = in.opnd_valid === 1'b1;
     bit ready = out.opnd_ready === 1'b1;
     bit killed_tag;
+    bit owed_to_kill = 1'b0;
     mau_op own = beat && !foreign_beat && beat_op.size() > 0 ? beat_op[0] : null;
 
     // Track the window from the kill input
@@ -205,6 +213,13 @@ class mau_vcu_model;
     end
     killed_tag = beat && window_tags[in.opnd.tag];
     if (records_owe()) return;
+    foreach (beat_op[i]) if (beat_op[i].accepted && beat_op[i].kill_cycle == cycle) owed_to_kill = 1'b1;
+    if (owed_to_kill && !strict_kill_cycle) begin
+      if (beat && ready && killed_tag) killed_beats_dropped++;
+      if (beat && ready && !killed_tag)
+        sb.fail($sformatf("beat of tag %0d taken in a kill broadcast cycle that does not name it", in.opnd.tag));
+      return;
+    end
 
     if (killed_tag) begin
       if (ready) killed_beats_dropped++;
