@@ -194,10 +194,9 @@ class mau_vcu_model;
 
   // Operand ready while no record owes a beat, which is high exactly for a beat of a killed tag
   // A record owes from the cycle after its transfer, so a record taken in this cycle owes nothing yet.
-  // In the broadcast cycle of a record that owed beats the MAU's ready still follows that record,
-  // so only the loss of a live beat is checked there unless a test asks for the strict rule. Every
-  // beat in that cycle is of a killed tag, because beats come in program order and a kill takes
-  // every younger instruction.
+  // In the broadcast cycle of a record that owed beats the MAU lets ready follow that record, so
+  // only a taken live beat fails there unless a test asks for the strict rule. No live beat can be
+  // on the port then, because beats come in program order and a kill takes every younger instruction.
   function void check_opnd_ready(mau_in_t in, mau_out_t out);
     bit beat = in.opnd_valid === 1'b1;
     bit ready = out.opnd_ready === 1'b1;
