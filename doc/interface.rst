@@ -1681,6 +1681,12 @@ reset, and otherwise follows the owing records:
   cycle's broadcast or earlier in the current drain window. Any other beat
   waits until a record owes a beat.
 
+Which records owe a beat is decided on the state at the start of the cycle.
+In the broadcast cycle that kills the oldest owing record, ``o_opnd_ready``
+therefore still follows that record's buffer, and a beat taken then carries a
+killed tag and is dropped silently. This keeps the kill broadcast off the
+path to ``o_opnd_ready``.
+
 Each beat that is taken is classified, in this order:
 
 .. list-table::
@@ -1701,8 +1707,9 @@ Each beat that is taken is classified, in this order:
 The oldest owing record is matched first, because a trapped instruction that
 has retired can still owe beats while its tag belongs to a new instruction.
 Index elements are zero-extended to 64 bits at every index EEW. A killed
-record owes nothing from its broadcast cycle on, so no part of the block ever
-waits for the beats of a killed instruction.
+record keeps no beat from its broadcast cycle on and owes nothing from the
+next cycle, so no part of the block ever waits for the beats of a killed
+instruction.
 
 TLB port
 ~~~~~~~~
