@@ -2759,11 +2759,15 @@ The block applies the VCU's notices in the cycle they arrive.
      - Freed. Any step of it still presented is withdrawn from the next
        cycle.
 
-A stop at element S drops every step whose ``elem_lo`` is at or above S,
-including one that is presented: from the next cycle no such step is
-presented. Steps below S still issue, because their groups must complete
-before the instruction retires. A stop at or below vstart drops every step.
-Stops do not change operand reads. An FU or the MAU drops what it takes for a
+A stop at element S drops every step whose group starts at or above S (g*E
+at or above S, for every field of a segment), including one that is
+presented: from the next cycle no such step is presented. This is the VCU's
+rule for the groups that a stopped instruction still owes (see "Stop point"),
+so the steps of the groups below S still issue, because those groups must
+complete before the instruction retires. A group whose first element g*E is
+below S keeps its step even when vstart or S lies inside it, and the FU then
+writes only the elements below ``o_wr_elem_limit``, which can be none. A stop
+at 0 drops every step. Stops do not change operand reads. An FU or the MAU drops what it takes for a
 killed tag in the broadcast cycle itself, and an FU drops a taken step at or
 above a stop.
 
@@ -2871,9 +2875,9 @@ Requests that meet
    * - Completion report and kill broadcast for one tag in one cycle
      - The kill wins. The report is ignored without an error.
    * - Stop and a presented step of the same instruction in one cycle
-     - A step below the stop stays presented. A step at or above it can be
-       taken in that cycle, and the FU drops it. From the next cycle it is
-       withdrawn.
+     - A step whose group starts below the stop stays presented. Any other
+       step can be taken in that cycle, and the FU drops it. From the next
+       cycle it is withdrawn.
    * - Stop and kill of one instruction in one cycle
      - The kill wins.
    * - Trap or trim event and interrupt accept for one instruction in one
