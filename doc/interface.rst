@@ -2600,9 +2600,12 @@ no operand runs past v31, every register offset above is below 8 before the
 modulo, and the group range below has at most 8 groups. A dispatch that is not
 well-formed is still taken and sequenced, because the VCU has already accepted
 it, and it sets ``IERR_SHAPE``. One that fails the last two conditions is
-malformed: its group range is cut to 8 groups, and it holds all eight offset
-registers of each operand in W and R until it is freed, so that a younger
-instruction can only wait longer behind it.
+malformed: its group range is cut to its first 8 groups, and it holds all
+eight offset registers of its ``DST_STEP`` destination in W, and of each
+per-step and whole-group source in R, until it is freed, so that a younger
+instruction can only wait longer behind it. An operand runs past v31 when its
+base plus its declared register count (``nf*G`` for a segment field) exceeds
+32. Index register offsets are taken modulo 8 as well.
 
 Steps
 ~~~~~
@@ -2759,6 +2762,11 @@ The block applies the VCU's notices in the cycle they arrive.
      - Freed. Any step of it still presented is withdrawn from the next
        cycle.
 
+A notice that names no instruction in the block is ignored, and so is a stop
+that names the instruction in the dispatch stage. The VCU never sends one,
+because it decides a stop only for an instruction that it dispatched at least
+two cycles before.
+
 A stop at element S drops every step whose group starts at or above S (g*E
 at or above S, for every field of a segment), including one that is
 presented: from the next cycle no such step is presented. This is the VCU's
@@ -2787,8 +2795,9 @@ continue in program order.
 Errors
 ~~~~~~
 
-Every error sets a sticky bit in ``o_err_status`` and fires an assertion, and
-none of them changes another instruction.
+Every error sets a sticky bit in ``o_err_status`` within 3 cycles of the
+input that causes it and fires an assertion, and none of them changes another
+instruction.
 
 .. list-table::
    :header-rows: 1
