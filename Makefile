@@ -11,6 +11,8 @@ ICG_CELL := ICGx1_ASAP7_75t_R
 RTL_LIST := rtl/avc_vcu.f
 MAU_TOP := avc_mau
 MAU_RTL_LIST := rtl/avc_mau.f
+ISSUE_TOP := avc_issue
+ISSUE_RTL_LIST := rtl/avc_issue.f
 BUILD := build
 JOBS ?= $(shell nproc)
 TESTS ?=
@@ -48,8 +50,8 @@ export SIM_BUILD SIM_RUN SIM_FAIL_RE JOBS
 
 help:
 	@echo "make tools     check that every tool is on PATH"
-	@echo "make lint      Verilator -Wall and slang on the simulation and synthesis builds of both blocks"
-	@echo "make elab      elaboration check of both blocks for latches, loops, undriven and multiply driven nets"
+	@echo "make lint      Verilator -Wall and slang on the simulation and synthesis builds of every block"
+	@echo "make elab      elaboration check of every block for latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test in dv/tests.list (TESTS=top:test selects)"
 	@echo "make coverage  line, branch and cover-point coverage in Verilator"
 	@echo "make formal    SymbiYosys proofs on the reduced build"
@@ -93,6 +95,12 @@ lint: $(CELL_STUBS)
 	@echo "lint: $(MAU_TOP) synthesis build"
 	$(call VERILATOR_LINT,$(MAU_TOP)) -DSYNTHESIS -F $(MAU_RTL_LIST) $(CELL_STUBS)
 	$(call SLANG_LINT,$(MAU_TOP)) -DSYNTHESIS -F $(MAU_RTL_LIST) $(CELL_STUBS)
+	@echo "lint: $(ISSUE_TOP) simulation build"
+	$(call VERILATOR_LINT,$(ISSUE_TOP)) -F $(ISSUE_RTL_LIST)
+	$(call SLANG_LINT,$(ISSUE_TOP)) -F $(ISSUE_RTL_LIST)
+	@echo "lint: $(ISSUE_TOP) synthesis build"
+	$(call VERILATOR_LINT,$(ISSUE_TOP)) -DSYNTHESIS -F $(ISSUE_RTL_LIST) $(CELL_STUBS)
+	$(call SLANG_LINT,$(ISSUE_TOP)) -DSYNTHESIS -F $(ISSUE_RTL_LIST) $(CELL_STUBS)
 	@echo "lint: clean"
 
 elab: $(CELL_STUBS)
@@ -101,6 +109,8 @@ elab: $(CELL_STUBS)
 	$(call ELAB_RUN,$(TOP),$(RTL_LIST)) 2>&1 | tee $(BUILD)/elab/elab.log
 	@echo "elab: $(MAU_TOP) with the clock-gate cell $(ICG_CELL) as a black box"
 	$(call ELAB_RUN,$(MAU_TOP),$(MAU_RTL_LIST)) 2>&1 | tee $(BUILD)/elab/elab_mau.log
+	@echo "elab: $(ISSUE_TOP) with the clock-gate cell $(ICG_CELL) as a black box"
+	$(call ELAB_RUN,$(ISSUE_TOP),$(ISSUE_RTL_LIST)) 2>&1 | tee $(BUILD)/elab/elab_issue.log
 	@echo "elab: clean"
 
 test:
