@@ -20,6 +20,12 @@ MUTANT_FLAGS ?=
 MUTANT_TIMEOUT ?= 300
 COVERAGE_GOAL := 90
 
+# Blocks whose coverage is printed but not yet held to the goal
+# The issue scoreboard's tests are still being written, and reaching 90% on it is the work of
+# its own coverage closure, so until then a low figure of that block does not fail make
+# coverage. A block missing from the data, a missed cover point and a failed test still fail.
+COVERAGE_GOAL_OPEN := $(ISSUE_TOP)
+
 # Port stub of the kit's clock-gate cell for the synthesis branch
 ASAP7_SEQ_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
 CELL_STUBS := $(BUILD)/cells/$(ICG_CELL).v
@@ -141,6 +147,9 @@ coverage:
 # because its reason no longer holds. Lines come from the info file and branches from the data
 # file, merged over instances.
 define COVERAGE_SCORE_AWK
+function block_of(file) {
+  return file ~ /^avc_mau/ ? "avc_mau" : file ~ /^avc_issue/ ? "avc_issue" : "avc_vcu"
+}
 function field(key, name,   parts, count, i) {
   count = split(key, parts, "\001")
   for (i = 1; i <= count; i++) if (index(parts[i], name "\002") == 1) return substr(parts[i], length(name) + 2)
@@ -155,7 +164,7 @@ FILENAME == ARGV[1] && NF {
   for (n = 0; n < f[2] + 0 && (getline text < source) > 0; n++) { }
   close(source)
   if (n < f[2] + 0 || index(text, f[4]) == 0) { print "coverage: exclusion row " FNR " no longer matches " f[1] ":" f[2]; bad++; next }
-  excluded[f[3] ":" f[1] ":" f[2]] = f[5]; block_exclusions[f[1] ~ /^avc_mau/ ? "avc_mau" : "avc_vcu"]++
+  excluded[f[3] ":" f[1] ":" f[2]] = f[5]; block_exclusions[block_of(f[1])]++
   next
 }
 FILENAME ~ /info$$/ && /^SF:/ {
@@ -200,19 +209,23 @@ END {
     printf "coverage: %-22s lines %5.1f%% (%d/%d), branches %5.1f%% (%d/%d)\n", file, \
       file_lines[file] ? 100 * file_line_hit[file] / file_lines[file] : 0, file_line_hit[file], file_lines[file], \
       file_branches[file] ? 100 * file_branch_hit[file] / file_branches[file] : 100, file_branch_hit[file], file_branches[file]
-    block = file ~ /^avc_mau/ ? "avc_mau" : "avc_vcu"
+    block = block_of(file)
     block_lines[block] += file_lines[file]; block_line_hit[block] += file_line_hit[file]
     block_branches[block] += file_branches[file]; block_branch_hit[block] += file_branch_hit[file]
   }
   if (points == 0) { print "coverage: no cover points in the data"; exit 1 }
-  for (b = 1; b <= 2; b++) {
-    block = b == 1 ? "avc_vcu" : "avc_mau"
+  split(goal_open, open_names, " ")
+  for (i in open_names) open_block[open_names[i]] = 1
+  block_count = split("avc_vcu avc_mau avc_issue", blocks, " ")
+  for (b = 1; b <= block_count; b++) {
+    block = blocks[b]
     if (block_lines[block] == 0 || block_branches[block] == 0) { print "coverage: no RTL lines or branches of " block " in the data"; low++; continue }
     line_pct = 100 * block_line_hit[block] / block_lines[block]
     branch_pct = 100 * block_branch_hit[block] / block_branches[block]
-    printf "coverage: %s lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), %d exclusions, goal %d%%\n", block, \
+    printf "coverage: %s lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), %d exclusions, goal %d%%%s\n", block, \
       line_pct, block_line_hit[block], block_lines[block], branch_pct, block_branch_hit[block], block_branches[block], \
-      block_exclusions[block], goal
+      block_exclusions[block], goal, block in open_block ? ", not yet enforced" : ""
+    if (block in open_block) continue
     if (line_pct < goal || branch_pct < goal) low++
   }
   printf "coverage: cover points %d/%d hit\n", points - missed, points
@@ -220,8 +233,10 @@ END {
 }
 endef
 export COVERAGE_SCORE_AWK
-COVERAGE_FILES = $(filter-out avc_pkg.sv avc_mau_pkg.sv,$(sort $(notdir $(shell cat $(RTL_LIST) $(MAU_RTL_LIST)))))
-COVERAGE_SCORE = awk -v goal=$(COVERAGE_GOAL) -v expected="$(COVERAGE_FILES)" "$$COVERAGE_SCORE_AWK"
+COVERAGE_FILES = $(filter-out avc_pkg.sv avc_mau_pkg.sv avc_issue_pkg.sv, \
+  $(sort $(notdir $(shell cat $(RTL_LIST) $(MAU_RTL_LIST) $(ISSUE_RTL_LIST)))))
+COVERAGE_SCORE = awk -v goal=$(COVERAGE_GOAL) -v goal_open="$(COVERAGE_GOAL_OPEN)" -v expected="$(COVERAGE_FILES)" \
+  "$$COVERAGE_SCORE_AWK"
 
 mutants:
 	TEST_TIMEOUT=$(MUTANT_TIMEOUT) python3 dv/mutants/mutate.py --build $(BUILD)/mutants run $(MUTANT_FLAGS)
