@@ -57,8 +57,26 @@ foreach {group from to} $groups {
   close $file
   report_checks -from $from -to $to -path_count 5 -format end -as_given >> $out_dir/synth_groups.txt
 }
-report_checks -from [get_ports $through_from] -to [get_ports $through_to] -as_given \
-    > $out_dir/synth_$through_name.txt
+
+# Report the combinational path through the block
+# A block that names none must have no path from an input other than its
+# reset to an output. The reset can still reach the valid outputs through one
+# gate, and the output delays cover that.
+if {$through_name ne ""} {
+  set through_report synth_$through_name
+  report_checks -from [get_ports $through_from] -to [get_ports $through_to] -as_given \
+      > $out_dir/$through_report.txt
+} else {
+  set through_report synth_through
+  set data_inputs [list]
+  foreach port [all_inputs -no_clocks] {
+    if {[get_full_name $port] ne $reset_port} {
+      lappend data_inputs $port
+    }
+  }
+  report_checks -from $data_inputs -to [all_outputs] -path_count 5 -as_given \
+      > $out_dir/$through_report.txt
+}
 report_estimate -path_count 4 > $out_dir/synth_estimate.txt
 report_check_types > $out_dir/synth_limits.txt
 
@@ -119,10 +137,11 @@ puts -nonewline [read $summary]
 close $summary
 
 # Check the reports
-foreach name [list results area paths groups $through_name estimate limits flops summary] {
-  set file $out_dir/synth_$name.txt
+foreach file [list synth_results synth_area synth_paths synth_groups $through_report synth_estimate \
+    synth_limits synth_flops synth_summary] {
+  set file $out_dir/$file.txt
   if {![file exists $file] || [file size $file] == 0} {
-    fail "report $name is missing or empty"
+    fail "report [file tail $file] is missing or empty"
   }
 }
 set paths [open $out_dir/synth_paths.txt]
@@ -135,8 +154,19 @@ set file [open $out_dir/synth_groups.txt]
 set text [read $file]
 close $file
 foreach {group from to} $groups {
+  if {$group eq "input to output" && $through_name eq ""} {
+    continue
+  }
   if {![regexp "== $group\nEndpoint \[^\n\]*, slack -?\[0-9.\]+" $text]} {
     fail "no $group path in the group report"
+  }
+}
+if {$through_name eq ""} {
+  set file [open $out_dir/$through_report.txt]
+  set text [read $file]
+  close $file
+  if {[string trim $text] ne "no path is found"} {
+    fail "a path runs from an input other than $reset_port to an output, see $through_report.txt"
   }
 }
 if {$slack >= 1e29} {

@@ -16,7 +16,7 @@ ELAB_RUN = gatesyn lint --top $(or $(1),$(TOP)) --rules chip --no-latches --blac
 # behind each clock gate with the counts that the RTL declares
 SYNTH_RUN = { status=0; gatesyn --run-record $(SYNTH_DIR)/synth_run.json tools/synth.tcl $(SYNTH_DIR) $(TOP) \
   $(SYNTH_RESET) $(ICG_CELL) $(SYNTH_SDC) $(JOBS) "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" \
-  $(SYNTH_THROUGH_NAME) "$(SYNTH_THROUGH_FROM)" "$(SYNTH_THROUGH_TO)" $(SYNTH_SOURCES) \
+  "$(SYNTH_THROUGH_NAME)" "$(SYNTH_THROUGH_FROM)" "$(SYNTH_THROUGH_TO)" $(SYNTH_SOURCES) \
   || status=$$?; test -f $(SYNTH_DIR)/synth_flops.txt || exit 1; \
   echo "synth: comparing the registers behind each clock gate with the RTL counts"; \
   $(SYNTH_FLOP_CHECK) $(SYNTH_DIR)/synth_flops.txt || status=1; exit $$status; }
