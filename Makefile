@@ -63,9 +63,10 @@ help:
 	@echo "make formal    SymbiYosys proofs on the reduced build"
 	@echo "make mutants   every row of dv/mutants/mutants.tsv"
 	@echo "make ci        lint, elab, replay, test, coverage, formal and every mutant"
-	@echo "make synth     synthesis of both blocks at full size at the slow corner, outside CI"
-	@echo "make pnr       synthesis, layout, report check, equivalence and gate-level runs of both blocks, outside CI"
-	@echo "               (synth-avc_mau and pnr-avc_mau take one block, BLOCK=avc_mau one step)"
+	@echo "make synth     synthesis of every block at full size at the slow corner, outside CI"
+	@echo "               (synth-avc_vcu, synth-avc_mau and synth-avc_issue take one block)"
+	@echo "make pnr       synthesis, layout, report check, equivalence and gate-level runs of the VCU and the MAU,"
+	@echo "               outside CI (pnr-avc_mau takes one block, BLOCK=avc_mau one step)"
 	@echo "make model     the Murphi models of the commit protocol, outside CI"
 	@echo "make clean     remove $(BUILD)/"
 
