@@ -24,8 +24,9 @@ set output_hold_delay 0
 # Registered inputs and outputs
 # Every port starts with the registered-port budget, and the groups below
 # replace it where the far side differs. i_rst_n is a synchronous reset and is
-# timed as data. The dispatch ends in the dispatch stage register, and the
-# error status is a register.
+# timed as data. It also lowers the valid outputs in a reset cycle through one
+# gate, so the output delays cover it too. The dispatch ends in the dispatch
+# stage register, and the error status is a register.
 set_input_delay -clock i_clk -max $outside_delay [all_inputs -no_clocks]
 set_input_delay -clock i_clk -min $input_hold_delay [all_inputs -no_clocks]
 set_output_delay -clock i_clk -max $outside_delay [all_outputs]
