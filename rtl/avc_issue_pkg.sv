@@ -282,18 +282,22 @@ package avc_issue_pkg;
 
   // Find a per-step offset among the steps left
   // Offset o is field f of group o - f * 2^count for every field f, because a well-formed shape
-  // may have more groups than its operand's register count.
+  // may have more groups than its operand's register count. Each count is taken as a constant,
+  // so every group and field below compares with a constant.
   function automatic logic offset_left(int offset, logic [COUNT_W-1:0] count,
                                        logic [FIELD_W-1:0] nf_m1, step_pos_t from,
                                        group_end_t end_group);
     logic left;
     left = 1'b0;
-    for (int field = 0; field < 2 ** FIELD_W; field++) begin
-      int group;
-      group = offset - (field << count);
-      if (field <= int'(nf_m1) && group >= 0 && group < int'(end_group)
-          && (group > int'(from.group) || (group == int'(from.group) && field >= int'(from.field)))) begin
-        left = 1'b1;
+    for (int log_regs = 0; log_regs < 2 ** COUNT_W; log_regs++) begin
+      for (int field = 0; field < 2 ** FIELD_W; field++) begin
+        int group;
+        group = offset - (field << log_regs);
+        if (group >= 0 && count == COUNT_W'(log_regs) && FIELD_W'(field) <= nf_m1
+            && group_end_t'(group) < end_group && (group_end_t'(group) > from.group
+            || (group_end_t'(group) == from.group && FIELD_W'(field) >= from.field))) begin
+          left = 1'b1;
+        end
       end
     end
     return left;
