@@ -33,36 +33,26 @@ module avc_issue_intake
     output logic [ISSUE_ERR_W-1:0] o_error
 );
 
-  localparam int DISP_BITS = $bits(issue_disp_t);
   localparam int WIDE_W = VL_W + 2;
 
   typedef logic [WIDE_W-1:0] wide_t;
 
-  // Hold the dispatch for one cycle
-  logic stage_valid_r;
-  logic stage_gclk;
-  issue_disp_t stage_r;
+  // Decoded shape, worked out in the dispatch cycle so that the stage cycle only applies the
+  // notices
+  typedef struct packed {
+    logic malformed;
+    logic well_formed;
+    logic [GROUP_W-1:0] first_group;
+    group_end_t end_group;
+    logic owes_beats;
+    logic indexed;
+    vreg_t index_base;
+    logic [GROUP_W-1:0] index_first;
+    logic [GROUP_W-1:0] index_last;
+    reg_mask_t opnd_regs;
+  } decode_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-    end else begin
-      stage_valid_r <= i_disp_valid;
-    end
-  end
-
-  avc_clock_gate #(
-      .FLOPS(DISP_BITS)
-  ) u_stage_gate (
-      .i_clk    (i_clk),
-      .i_enable (i_disp_valid),
-      .i_test_en(i_test_en),
-      .o_gclk   (stage_gclk)
-  );
-
-  always_ff @(posedge stage_gclk) begin
-    stage_r <= i_disp;
-  end
+  localparam int STAGE_BITS = $bits(issue_disp_t) + $bits(decode_t);
 
   // Find the group range
   // The range is worked out wide, so that a group past the eighth is seen before it is cut.
@@ -76,10 +66,10 @@ module avc_issue_intake
   logic [GROUP_W-1:0] first_group;
   group_end_t end_group;
 
-  assign has_steps = VL_W'(stage_r.vstart) < stage_r.evl;
-  assign shift = group_shift(stage_r.eew);
-  assign first_wide = has_steps ? wide_t'(stage_r.vstart) >> shift : '0;
-  assign last_wide = has_steps ? (wide_t'(stage_r.evl) - wide_t'(1)) >> shift : '0;
+  assign has_steps = VL_W'(i_disp.vstart) < i_disp.evl;
+  assign shift = group_shift(i_disp.eew);
+  assign first_wide = has_steps ? wide_t'(i_disp.vstart) >> shift : '0;
+  assign last_wide = has_steps ? (wide_t'(i_disp.evl) - wide_t'(1)) >> shift : '0;
   assign span = last_wide - first_wide;
   assign range_bad = span >= wide_t'(MAX_GROUPS);
   assign group_past = last_wide >= wide_t'(MAX_GROUPS);
@@ -111,17 +101,17 @@ module avc_issue_intake
     index_base = '0;
     index_eew = EEW_8;
     for (int s = NUM_SRCS - 1; s >= 0; s--) begin
-      if (stage_r.src[s].kind == SRC_INDEX) begin
+      if (i_disp.src[s].kind == SRC_INDEX) begin
         indexed = 1'b1;
-        index_base = stage_r.src[s].base;
-        index_eew = stage_r.src[s].eew;
+        index_base = i_disp.src[s].base;
+        index_eew = i_disp.src[s].eew;
       end
     end
   end
 
   assign index_shift = group_shift(index_eew);
-  assign index_first_wide = has_steps ? wide_t'(stage_r.vstart) >> index_shift : '0;
-  assign index_last_wide = has_steps ? (wide_t'(stage_r.evl) - wide_t'(1)) >> index_shift : '0;
+  assign index_first_wide = has_steps ? wide_t'(i_disp.vstart) >> index_shift : '0;
+  assign index_last_wide = has_steps ? (wide_t'(i_disp.evl) - wide_t'(1)) >> index_shift : '0;
   assign index_span = index_last_wide - index_first_wide;
   assign index_first = GROUP_W'(index_first_wide);
   assign index_count_m1 = (index_span >= wide_t'(GROUP_REGS)) ? GROUP_W'(GROUP_REGS - 1)
@@ -155,23 +145,22 @@ module avc_issue_intake
   logic well_formed;
 
   always_comb begin
-    case (stage_r.dst.kind)
-      DST_STEP: dst_top = top_offset(SRC_STEP, stage_r.dst.count, stage_r.nf_m1, last_wide, '0);
+    case (i_disp.dst.kind)
+      DST_STEP: dst_top = top_offset(SRC_STEP, i_disp.dst.count, i_disp.nf_m1, last_wide, '0);
       default:  dst_top = '0;
     endcase
-    misaligned[NUM_SRCS] = stage_r.dst.kind != DST_NONE &&
-        base_misaligned(stage_r.dst.base, stage_r.dst.count);
-    past_last_reg[NUM_SRCS] = has_steps && wide_t'(stage_r.dst.base) + dst_top >= wide_t'(NUM_REGS);
+    misaligned[NUM_SRCS] = i_disp.dst.kind != DST_NONE &&
+        base_misaligned(i_disp.dst.base, i_disp.dst.count);
+    past_last_reg[NUM_SRCS] = has_steps && wide_t'(i_disp.dst.base) + dst_top >= wide_t'(NUM_REGS);
     offset_bad[NUM_SRCS] = has_steps && dst_top >= wide_t'(GROUP_REGS);
 
     for (int s = 0; s < NUM_SRCS; s++) begin
-      src_top[s] = top_offset(stage_r.src[s].kind, stage_r.src[s].count, stage_r.nf_m1, last_wide,
+      src_top[s] = top_offset(i_disp.src[s].kind, i_disp.src[s].count, i_disp.nf_m1, last_wide,
                               index_last_wide);
-      misaligned[s] = stage_r.src[s].kind != SRC_NONE &&
-          base_misaligned(stage_r.src[s].base, stage_r.src[s].count);
-      past_last_reg[s] = has_steps
-          && wide_t'(stage_r.src[s].base) + src_top[s] >= wide_t'(NUM_REGS);
-      offset_bad[s] = has_steps && stage_r.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
+      misaligned[s] = i_disp.src[s].kind != SRC_NONE &&
+          base_misaligned(i_disp.src[s].base, i_disp.src[s].count);
+      past_last_reg[s] = has_steps && wide_t'(i_disp.src[s].base) + src_top[s] >= wide_t'(NUM_REGS);
+      offset_bad[s] = has_steps && i_disp.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
           && src_top[s] >= wide_t'(GROUP_REGS);
     end
   end
@@ -181,6 +170,72 @@ module avc_issue_intake
   assign malformed = has_steps && (range_bad || group_past || offset_bad != '0);
   assign well_formed = !malformed && misaligned == '0 && past_last_reg == '0
       && !(indexed && index_span >= wide_t'(GROUP_REGS));
+
+  // Describe the operand reads
+  logic owes_beats;
+  logic [GROUP_REGS-1:0] index_pattern;
+  reg_mask_t opnd_regs;
+
+  assign owes_beats = (i_disp.fu == FU_LOAD || i_disp.fu == FU_STORE) && has_steps
+      && (i_disp.masked || indexed);
+
+  always_comb begin
+    for (int k = 0; k < GROUP_REGS; k++) begin
+      index_pattern[k] = indexed && (GROUP_W'(k) - index_first) <= index_count_m1;
+    end
+  end
+
+  always_comb begin
+    opnd_regs = '0;
+    if (owes_beats) begin
+      opnd_regs = place_regs(index_pattern, index_base);
+      opnd_regs[0] = opnd_regs[0] || i_disp.masked;
+    end
+  end
+
+  // Gather the decode
+  decode_t decode;
+
+  always_comb begin
+    decode.malformed = malformed;
+    decode.well_formed = well_formed;
+    decode.first_group = first_group;
+    decode.end_group = end_group;
+    decode.owes_beats = owes_beats;
+    decode.indexed = indexed;
+    decode.index_base = index_base;
+    decode.index_first = index_first;
+    decode.index_last = index_first + index_count_m1;
+    decode.opnd_regs = opnd_regs;
+  end
+
+  // Hold the dispatch and its decode for one cycle
+  logic stage_valid_r;
+  logic stage_gclk;
+  issue_disp_t stage_r;
+  decode_t decode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= i_disp_valid;
+    end
+  end
+
+  avc_clock_gate #(
+      .FLOPS(STAGE_BITS)
+  ) u_stage_gate (
+      .i_clk    (i_clk),
+      .i_enable (i_disp_valid),
+      .i_test_en(i_test_en),
+      .o_gclk   (stage_gclk)
+  );
+
+  always_ff @(posedge stage_gclk) begin
+    stage_r  <= i_disp;
+    decode_r <= decode;
+  end
 
   // Build the shape
   always_comb begin
@@ -192,10 +247,10 @@ module avc_issue_intake
     o_alloc_shape.eew = stage_r.eew;
     o_alloc_shape.nf_m1 = stage_r.nf_m1;
     o_alloc_shape.masked = stage_r.masked;
-    o_alloc_shape.malformed = malformed;
+    o_alloc_shape.malformed = decode_r.malformed;
     o_alloc_shape.dst = stage_r.dst;
     o_alloc_shape.src = stage_r.src;
-    o_alloc_shape.first_group = first_group;
+    o_alloc_shape.first_group = decode_r.first_group;
   end
 
   // Apply a stop that names the staged instruction
@@ -206,8 +261,10 @@ module avc_issue_intake
   );
 
   always_comb begin
-    o_alloc_end = end_group;
-    if (stage_stop.valid) o_alloc_end = stop_end_group(o_alloc_shape, end_group, stage_stop.elem);
+    o_alloc_end = decode_r.end_group;
+    if (stage_stop.valid) begin
+      o_alloc_end = stop_end_group(o_alloc_shape, decode_r.end_group, stage_stop.elem);
+    end
   end
 
   // Join the table unless killed
@@ -217,44 +274,23 @@ module avc_issue_intake
   assign o_alloc_valid = stage_valid_r && i_rst_n && !killed;
   assign o_alloc_tag = stage_r.tag;
   assign o_alloc_write_regs = range_write_regs(o_alloc_shape, o_alloc_end);
-
-  // Describe the operand reads
-  logic owes_beats;
-  logic [GROUP_REGS-1:0] index_pattern;
-
-  assign owes_beats = (stage_r.fu == FU_LOAD || stage_r.fu == FU_STORE) && has_steps
-      && (stage_r.masked || indexed);
-
-  always_comb begin
-    for (int k = 0; k < GROUP_REGS; k++) begin
-      index_pattern[k] = indexed && (GROUP_W'(k) - index_first) <= index_count_m1;
-    end
-  end
-
-  always_comb begin
-    o_alloc_opnd_regs = '0;
-    if (owes_beats) begin
-      o_alloc_opnd_regs = place_regs(index_pattern, index_base);
-      o_alloc_opnd_regs[0] = o_alloc_opnd_regs[0] || stage_r.masked;
-    end
-  end
-
-  assign o_alloc_job_valid = o_alloc_valid && owes_beats;
+  assign o_alloc_opnd_regs = decode_r.opnd_regs;
+  assign o_alloc_job_valid = o_alloc_valid && decode_r.owes_beats;
 
   always_comb begin
     o_alloc_job = '0;
     o_alloc_job.tag = stage_r.tag;
     o_alloc_job.masked = stage_r.masked;
-    o_alloc_job.indexed = indexed;
-    o_alloc_job.index_base = index_base;
-    o_alloc_job.index_first = index_first;
-    o_alloc_job.index_last = index_first + index_count_m1;
+    o_alloc_job.indexed = decode_r.indexed;
+    o_alloc_job.index_base = decode_r.index_base;
+    o_alloc_job.index_first = decode_r.index_first;
+    o_alloc_job.index_last = decode_r.index_last;
   end
 
   // Flag a shape that is not well-formed
   always_comb begin
     o_error = '0;
-    o_error[IERR_SHAPE] = o_alloc_valid && !well_formed;
+    o_error[IERR_SHAPE] = o_alloc_valid && !decode_r.well_formed;
   end
 
   // Count the flops clocked in this cycle
@@ -272,16 +308,16 @@ module avc_issue_intake
   // Assertions
 `ifndef SYNTHESIS
   a_dispatch_well_formed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> well_formed);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> decode_r.well_formed);
 
   a_end_within_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_valid |-> o_alloc_end >= group_end_t'(first_group)
-      && o_alloc_end <= group_end_t'(first_group) + group_end_t'(MAX_GROUPS));
+      o_alloc_valid |-> o_alloc_end >= group_end_t'(decode_r.first_group)
+      && o_alloc_end <= group_end_t'(decode_r.first_group) + group_end_t'(MAX_GROUPS));
 
   a_no_steps_no_regs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_valid && !has_steps |-> o_alloc_end == '0 && o_alloc_write_regs == '0
+      o_alloc_valid && decode_r.end_group == '0 |-> o_alloc_end == '0 && o_alloc_write_regs == '0
       && o_alloc_opnd_regs == '0 && !o_alloc_job_valid);
 
   a_job_reads_regs :
