@@ -155,9 +155,23 @@ module avc_issue_table
     step_pos_t form_r;
     step_pos_t accept_r;
     group_end_t end_r;
+    stop_t ans_stop;
+    stop_t irq_stop;
+    group_end_t ans_end;
+    group_end_t irq_end;
     group_end_t stop_end;
 
-    assign stop_end = stop_end_group(o_entry_shape[e], end_r, o_entry_stop[e].elem);
+    // Lower the end for each notice on its own and keep the lower one, which is the end of the
+    // lower stop, so the compare of the two stop elements stays off the path.
+    assign ans_stop = notice_stop(i_ans_event_valid, i_ans_event, 1'b0, '0, vcu_tag_t'(e));
+    assign irq_stop = notice_stop(1'b0, '0, i_irq_accept_valid, i_irq_accept, vcu_tag_t'(e));
+    assign ans_end = ans_stop.valid ? stop_end_group(
+        o_entry_shape[e], end_r, ans_stop.elem
+    ) : end_r;
+    assign irq_end = irq_stop.valid ? stop_end_group(
+        o_entry_shape[e], end_r, irq_stop.elem
+    ) : end_r;
+    assign stop_end = (irq_end < ans_end) ? irq_end : ans_end;
 
     avc_clock_gate #(
         .FLOPS(PROGRESS_BITS)
@@ -180,7 +194,7 @@ module avc_issue_table
       end else begin
         if (form_hit[e]) form_r <= step_next(form_r, o_entry_shape[e].nf_m1);
         if (take_hit[e]) accept_r <= step_next(accept_r, o_entry_shape[e].nf_m1);
-        if (stop_hit[e] && stop_end < end_r) end_r <= stop_end;
+        if (stop_hit[e]) end_r <= stop_end;
       end
     end
 
@@ -294,6 +308,12 @@ module avc_issue_table
   end
 
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_end_checks
+    a_stop_end_of_lower_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stop_hit[e] |-> g_progress[e].stop_end == stop_end_group(
+        o_entry_shape[e], g_progress[e].end_r, o_entry_stop[e].elem
+    ));
+
     a_end_falls :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[e] && !alloc_onehot[e] |=> g_progress[e].end_r <= $past(
