@@ -9,12 +9,10 @@ module avc_issue_board
     input logic i_test_en,
 
     // New entry
-    input logic         i_alloc_valid,
-    input vcu_tag_t     i_alloc_tag,
-    input issue_shape_t i_alloc_shape,
-    input group_end_t   i_alloc_end,
-    input reg_mask_t    i_alloc_write_regs,
-    input reg_mask_t    i_alloc_opnd_regs,
+    input logic      i_alloc_valid,
+    input vcu_tag_t  i_alloc_tag,
+    input reg_mask_t i_alloc_write_regs,
+    input reg_mask_t i_alloc_opnd_regs,
 
     // Entries
     input logic         [NUM_ENTRIES-1:0] i_entry_valid,
@@ -235,16 +233,12 @@ module avc_issue_board
   end
 
   // Keep the step R of every entry
-  // The register holds R for the next cycle: the position after a step taken in this cycle,
-  // else the table's accept position. A stop therefore reaches it one cycle late, which only
-  // holds a younger step back, while a taken step leaves R in the cycle after the take.
-  reg_mask_t alloc_read;
+  // The register takes R at the position after a step taken in this cycle, else at the table's
+  // accept position, so a stop reaches it one cycle late and only holds younger steps longer.
+  // A new entry starts with every register, because no younger entry looks at it before the
+  // next cycle, and the end group of a dispatch stopped in its alloc cycle arrives late.
   reg_mask_t step_read_r[NUM_ENTRIES];
   reg_mask_t opnd_read_r[NUM_ENTRIES];
-
-  assign alloc_read = range_read_regs(
-      i_alloc_shape, '{group: group_end_t'(i_alloc_shape.first_group), field: '0}, i_alloc_end
-  );
 
   for (genvar d = 0; d < NUM_ENTRIES; d++) begin : g_read
     logic step_gclk;
@@ -261,7 +255,7 @@ module avc_issue_board
       for (int u = 0; u < NUM_FUS; u++) begin
         if (take_hit[u]) step_read_nxt = take_read[u];
       end
-      if (alloc_onehot[d]) step_read_nxt = alloc_read;
+      if (alloc_onehot[d]) step_read_nxt = '1;
     end
 
     assign read_now = i_read_fire && i_read_tag == vcu_tag_t'(d);
@@ -438,7 +432,7 @@ module avc_issue_board
     end
 
     assign same_entry = i_entry_valid[d] && valid_r && !alloc_r;
-    assign settled = i_entry_valid[d] && valid_r && i_entry_end[d] == end_r;
+    assign settled = same_entry && i_entry_end[d] == end_r;
 
     assign read_exact = range_read_regs(i_entry_shape[d], i_entry_accept[d], i_entry_end[d]);
     assign write_exact = range_write_regs(i_entry_shape[d], i_entry_end[d]);
@@ -453,7 +447,7 @@ module avc_issue_board
 
     a_step_read_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        same_entry && settled |-> step_read_r[d] == read_exact);
+        settled |-> step_read_r[d] == read_exact);
 
     a_write_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

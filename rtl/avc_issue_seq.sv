@@ -10,6 +10,15 @@ module avc_issue_seq
     input logic i_rst_n,
     input logic i_test_en,
 
+    // New entry
+    input logic         i_alloc_valid,
+    input vcu_tag_t     i_alloc_tag,
+    // Only the FU and the first group of the new entry are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input issue_shape_t i_alloc_shape,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input group_end_t   i_alloc_end,
+
     // Entries
     input logic         [NUM_ENTRIES-1:0] i_entry_valid,
     input issue_shape_t                   i_entry_shape [NUM_ENTRIES],
@@ -46,25 +55,87 @@ module avc_issue_seq
   localparam int POS_W = $bits(step_pos_t);
   localparam int STOP_W = $bits(stop_t);
 
-  // Find the oldest entry of this FU with steps left
+  // Find the entries of this FU with steps left
   logic [NUM_ENTRIES-1:0] pending;
-  logic [NUM_ENTRIES-1:0] head_onehot;
-  logic head_valid;
-  vcu_tag_t head_tag;
 
   always_comb begin
     for (int d = 0; d < NUM_ENTRIES; d++) begin
       pending[d] = i_entry_valid[d] && i_entry_shape[d].fu == FU
           && i_entry_form[d].group < i_entry_end[d];
     end
-    head_tag = '0;
+  end
+
+  // Keep the head as a one-hot register
+  // The head is the oldest entry of this FU with steps left. It is found from the next state of
+  // the table, once as if the candidate is loaded in this cycle and once as if it is not, and the
+  // load picks one, so the head select stays off the path from the hold to the issue register.
+  logic [NUM_ENTRIES-1:0] head_r;
+  logic [NUM_ENTRIES-1:0] stays;
+  logic [NUM_ENTRIES-1:0] advances;
+  logic [NUM_ENTRIES-1:0] stays_after_load;
+  logic [NUM_ENTRIES-1:0] head_if_load;
+  logic [NUM_ENTRIES-1:0] head_if_idle;
+  logic new_pending;
+  logic load;
+
+  function automatic logic [NUM_ENTRIES-1:0] oldest(logic [NUM_ENTRIES-1:0] candidates,
+                                                    logic [NUM_ENTRIES-1:0] older[NUM_ENTRIES]);
+    logic [NUM_ENTRIES-1:0] onehot;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
-      head_onehot[d] = pending[d] && (i_entry_older[d] & pending) == '0;
-      if (head_onehot[d]) head_tag = vcu_tag_t'(d);
+      onehot[d] = candidates[d] && (older[d] & candidates) == '0;
+    end
+    return onehot;
+  endfunction
+
+  // A stop lowers the end group below a position exactly when the position's first element is at
+  // or above the stop.
+  always_comb begin
+    for (int d = 0; d < NUM_ENTRIES; d++) begin
+      group_end_t next_group;
+      logic [ELEM_W-1:0] form_lo;
+      logic [ELEM_W-1:0] next_lo;
+      next_group = step_next(i_entry_form[d], i_entry_shape[d].nf_m1).group;
+      form_lo = step_elem_lo(i_entry_shape[d], i_entry_form[d].group[GROUP_W-1:0]);
+      next_lo = step_elem_lo(i_entry_shape[d], next_group[GROUP_W-1:0]);
+      stays[d] = pending[d] && !i_entry_cut[d]
+          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= VL_W'(form_lo));
+      advances[d] = pending[d] && !i_entry_cut[d] && next_group < i_entry_end[d]
+          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= VL_W'(next_lo));
     end
   end
 
-  assign head_valid = pending != '0;
+  assign new_pending = i_alloc_valid && i_alloc_shape.fu == FU
+      && group_end_t'(i_alloc_shape.first_group) < i_alloc_end;
+  assign stays_after_load = (stays & ~head_r) | (advances & head_r);
+
+  always_comb begin
+    head_if_load = oldest(stays_after_load, i_entry_older);
+    head_if_idle = oldest(stays, i_entry_older);
+    for (int d = 0; d < NUM_ENTRIES; d++) begin
+      if (stays_after_load == '0) head_if_load[d] = new_pending && i_alloc_tag == vcu_tag_t'(d);
+      if (stays == '0) head_if_idle[d] = new_pending && i_alloc_tag == vcu_tag_t'(d);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+    end else begin
+      head_r <= load ? head_if_load : head_if_idle;
+    end
+  end
+
+  logic head_valid;
+  vcu_tag_t head_tag;
+
+  always_comb begin
+    head_tag = '0;
+    for (int d = 0; d < NUM_ENTRIES; d++) begin
+      if (head_r[d]) head_tag = vcu_tag_t'(d);
+    end
+  end
+
+  assign head_valid = head_r != '0;
 
   // Select the head's shape, position and notices
   logic [SHAPE_W-1:0] shape_bits;
@@ -83,10 +154,10 @@ module avc_issue_seq
     end_bits   = '0;
     stop_bits  = '0;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
-      shape_bits |= {SHAPE_W{head_onehot[d]}} & i_entry_shape[d];
-      pos_bits |= {POS_W{head_onehot[d]}} & i_entry_form[d];
-      end_bits |= {GROUP_END_W{head_onehot[d]}} & i_entry_end[d];
-      stop_bits |= {STOP_W{head_onehot[d]}} & i_entry_stop[d];
+      shape_bits |= {SHAPE_W{head_r[d]}} & i_entry_shape[d];
+      pos_bits |= {POS_W{head_r[d]}} & i_entry_form[d];
+      end_bits |= {GROUP_END_W{head_r[d]}} & i_entry_end[d];
+      stop_bits |= {STOP_W{head_r[d]}} & i_entry_stop[d];
     end
   end
 
@@ -94,7 +165,7 @@ module avc_issue_seq
   assign pos = pos_bits;
   assign end_group = end_bits;
   assign stop = stop_bits;
-  assign head_cut = (i_entry_cut & head_onehot) != '0;
+  assign head_cut = (i_entry_cut & head_r) != '0;
 
   // Form the candidate step
   logic [GROUP_W-1:0] group;
@@ -144,7 +215,6 @@ module avc_issue_seq
   logic drop;
   logic room;
   logic head_stopped;
-  logic load;
 
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
@@ -240,8 +310,10 @@ module avc_issue_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step_valid |-> (i_entry_older[o_step.tag] & unfinished) == '0);
 
-  a_one_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_onehot));
+  a_head_is_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r == oldest(
+      pending, i_entry_older
+  ));
 
   a_load_without_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !i_cand_hold);
