@@ -380,10 +380,16 @@ package avc_issue_pkg;
   // End group after a stop at an element: groups whose first element is below it stay
   function automatic group_end_t stop_end_group(issue_shape_t shape, group_end_t end_group,
                                                 logic [VL_W-1:0] elem);
-    logic [VL_W+GROUP_W:0] ceil_group;
+    logic [VL_W-1:0] whole_groups;
+    logic part_group;
+    logic [VL_W:0] ceil_group;
     if (elem <= VL_W'(shape.vstart)) return group_end_t'(shape.first_group);
-    ceil_group = ((VL_W + GROUP_W + 1)'(elem) + (1 << group_shift(shape.eew)) - 1) >> group_shift(shape.eew);
-    return (ceil_group < (VL_W + GROUP_W + 1)'(end_group)) ? group_end_t'(ceil_group) : end_group;
+
+    // Round up by the low bits instead of an add across the element
+    whole_groups = elem >> group_shift(shape.eew);
+    part_group = (elem & VL_W'((1 << group_shift(shape.eew)) - 1)) != '0;
+    ceil_group = (VL_W + 1)'(whole_groups) + (VL_W + 1)'(part_group);
+    return (ceil_group < (VL_W + 1)'(end_group)) ? group_end_t'(ceil_group) : end_group;
   endfunction
 
 endpackage
