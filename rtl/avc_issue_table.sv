@@ -257,6 +257,10 @@ module avc_issue_table
     return (a.group < b.group) || (a.group == b.group && a.field < b.field);
   endfunction
 
+  a_cut_only_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_entry_cut & ~valid_r) == '0 && (o_entry_free & ~o_entry_cut) == '0);
+
   a_no_replacing_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replace_hit == '0);
 
@@ -291,10 +295,13 @@ module avc_issue_table
         && o_entry_form[c].field <= o_entry_shape[c].nf_m1
         && o_entry_accept[c].field <= o_entry_shape[c].nf_m1);
 
+    group_end_t range_limit;
+
+    assign range_limit = group_end_t'(o_entry_shape[c].first_group) + group_end_t'(MAX_GROUPS);
+
     a_end_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[c] |-> o_entry_end[c] <= group_end_t'(o_entry_shape[c].first_group)
-        + group_end_t'(MAX_GROUPS));
+        valid_r[c] |-> o_entry_end[c] <= range_limit && o_entry_form[c].group <= range_limit);
 
     a_form_with_step_left :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
