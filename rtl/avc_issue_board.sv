@@ -18,13 +18,16 @@ module avc_issue_board
     input logic         [NUM_ENTRIES-1:0] i_entry_valid,
     input issue_shape_t                   i_entry_shape [NUM_ENTRIES],
     input logic         [NUM_ENTRIES-1:0] i_entry_older [NUM_ENTRIES],
+    input step_pos_t                      i_entry_form  [NUM_ENTRIES],
     input step_pos_t                      i_entry_accept[NUM_ENTRIES],
     input group_end_t                     i_entry_end   [NUM_ENTRIES],
     input logic         [NUM_ENTRIES-1:0] i_entry_cut,
     input logic         [NUM_ENTRIES-1:0] i_entry_free,
     input logic                           i_drain_open,
 
-    // Steps taken by the FUs
+    // Steps formed and taken by the FUs
+    input logic     [NUM_FUS-1:0] i_form_valid,
+    input vcu_tag_t               i_form_tag  [NUM_FUS],
     input logic     [NUM_FUS-1:0] i_take_valid,
     input vcu_tag_t               i_take_tag  [NUM_FUS],
 
@@ -215,21 +218,39 @@ module avc_issue_board
     assign w_r[d] = regs_r;
   end
 
-  // Find R of each entry after a step is taken
-  reg_mask_t take_read[NUM_FUS];
+  // Find R after each presented step
+  // R of an entry after its presented step is taken is found when the step is formed, which
+  // keeps the range function off the path from the take. A stop while the step waits leaves this
+  // a superset, so it is cut by the entry's current R, which already holds the stop.
+  reg_mask_t take_read_r[NUM_FUS];
 
-  always_comb begin
-    for (int u = 0; u < NUM_FUS; u++) begin
-      vcu_tag_t tag;
-      tag = i_take_tag[u];
-      take_read[u] = range_read_regs(
-        i_entry_shape[tag],
-        step_next(
-          i_entry_accept[tag], i_entry_shape[tag].nf_m1
-        ),
-        i_entry_end[tag]
+  for (genvar u = 0; u < NUM_FUS; u++) begin : g_take
+    logic gclk;
+    vcu_tag_t tag;
+    reg_mask_t regs_r;
+
+    assign tag = i_form_tag[u];
+
+    avc_clock_gate #(
+        .FLOPS(NUM_REGS)
+    ) u_gate (
+        .i_clk    (i_clk),
+        .i_enable (i_form_valid[u]),
+        .i_test_en(i_test_en),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      regs_r <= range_read_regs(
+          i_entry_shape[tag],
+          step_next(
+              i_entry_form[tag], i_entry_shape[tag].nf_m1
+          ),
+          i_entry_end[tag]
       );
     end
+
+    assign take_read_r[u] = regs_r;
   end
 
   // Keep the step R of every entry
@@ -253,7 +274,7 @@ module avc_issue_board
       end
       step_read_nxt = range_read_regs(i_entry_shape[d], i_entry_accept[d], i_entry_end[d]);
       for (int u = 0; u < NUM_FUS; u++) begin
-        if (take_hit[u]) step_read_nxt = take_read[u];
+        if (take_hit[u]) step_read_nxt = take_read_r[u] & step_read_r[d];
       end
       if (alloc_onehot[d]) step_read_nxt = '1;
     end
@@ -359,6 +380,8 @@ module avc_issue_board
   int unsigned entry_enabled[NUM_ENTRIES];
   int unsigned cpl_total[NUM_FUS];
   int unsigned cpl_enabled[NUM_FUS];
+  int unsigned take_total[NUM_FUS];
+  int unsigned take_enabled[NUM_FUS];
 
   for (genvar d = 0; d < NUM_ENTRIES; d++) begin : g_entry_count
     assign entry_total[d] = g_write[d].u_gate.total_flops + g_read[d].u_step_gate.total_flops
@@ -368,8 +391,10 @@ module avc_issue_board
   end
 
   for (genvar u = 0; u < NUM_FUS; u++) begin : g_cpl_count
-    assign cpl_total[u]   = g_cpl[u].u_gate.total_flops;
+    assign cpl_total[u] = g_cpl[u].u_gate.total_flops;
     assign cpl_enabled[u] = g_cpl[u].u_gate.enabled_flops;
+    assign take_total[u] = g_take[u].u_gate.total_flops;
+    assign take_enabled[u] = g_take[u].u_gate.enabled_flops;
   end
 
   always_comb begin
@@ -380,8 +405,8 @@ module avc_issue_board
       enabled_flops += entry_enabled[d];
     end
     for (int u = 0; u < NUM_FUS; u++) begin
-      total_flops += cpl_total[u];
-      enabled_flops += cpl_enabled[u];
+      total_flops += cpl_total[u] + take_total[u];
+      enabled_flops += cpl_enabled[u] + take_enabled[u];
     end
   end
 `endif
@@ -424,11 +449,14 @@ module avc_issue_board
     group_end_t end_r;
     logic valid_r;
     logic alloc_r;
+    logic stopped_r;
 
     always_ff @(posedge i_clk) begin
       end_r   <= i_entry_end[d];
       valid_r <= i_entry_valid[d];
       alloc_r <= alloc_onehot[d];
+      if (alloc_onehot[d]) stopped_r <= 1'b0;
+      else if (i_entry_valid[d] && valid_r && i_entry_end[d] != end_r) stopped_r <= 1'b1;
     end
 
     assign same_entry = i_entry_valid[d] && valid_r && !alloc_r;
@@ -447,7 +475,7 @@ module avc_issue_board
 
     a_step_read_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        settled |-> step_read_r[d] == read_exact);
+        settled && !stopped_r |-> step_read_r[d] == read_exact);
 
     a_write_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
