@@ -282,18 +282,22 @@ package avc_issue_pkg;
 
   // Find a per-step offset among the steps left
   // Offset o is field f of group o - f * 2^count for every field f, because a well-formed shape
-  // may have more groups than its operand's register count.
+  // may have more groups than its operand's register count. Each count is taken as a constant,
+  // so every group and field below compares with a constant.
   function automatic logic offset_left(int offset, logic [COUNT_W-1:0] count,
                                        logic [FIELD_W-1:0] nf_m1, step_pos_t from,
                                        group_end_t end_group);
     logic left;
     left = 1'b0;
-    for (int field = 0; field < 2 ** FIELD_W; field++) begin
-      int group;
-      group = offset - (field << count);
-      if (field <= int'(nf_m1) && group >= 0 && group < int'(end_group)
-          && (group > int'(from.group) || (group == int'(from.group) && field >= int'(from.field)))) begin
-        left = 1'b1;
+    for (int log_regs = 0; log_regs < 2 ** COUNT_W; log_regs++) begin
+      for (int field = 0; field < 2 ** FIELD_W; field++) begin
+        int group;
+        group = offset - (field << log_regs);
+        if (group >= 0 && count == COUNT_W'(log_regs) && FIELD_W'(field) <= nf_m1
+            && group_end_t'(group) < end_group && (group_end_t'(group) > from.group
+            || (group_end_t'(group) == from.group && FIELD_W'(field) >= from.field))) begin
+          left = 1'b1;
+        end
       end
     end
     return left;
@@ -376,10 +380,16 @@ package avc_issue_pkg;
   // End group after a stop at an element: groups whose first element is below it stay
   function automatic group_end_t stop_end_group(issue_shape_t shape, group_end_t end_group,
                                                 logic [VL_W-1:0] elem);
-    logic [VL_W+GROUP_W:0] ceil_group;
+    logic [VL_W-1:0] whole_groups;
+    logic part_group;
+    logic [VL_W:0] ceil_group;
     if (elem <= VL_W'(shape.vstart)) return group_end_t'(shape.first_group);
-    ceil_group = ((VL_W + GROUP_W + 1)'(elem) + (1 << group_shift(shape.eew)) - 1) >> group_shift(shape.eew);
-    return (ceil_group < (VL_W + GROUP_W + 1)'(end_group)) ? group_end_t'(ceil_group) : end_group;
+
+    // Round up by the low bits instead of an add across the element
+    whole_groups = elem >> group_shift(shape.eew);
+    part_group = (elem & VL_W'((1 << group_shift(shape.eew)) - 1)) != '0;
+    ceil_group = (VL_W + 1)'(whole_groups) + (VL_W + 1)'(part_group);
+    return (ceil_group < (VL_W + 1)'(end_group)) ? group_end_t'(ceil_group) : end_group;
   endfunction
 
 endpackage
