@@ -89,7 +89,7 @@ module avc_issue_board
       quiet = i_entry_cut[tag] && !i_entry_free[tag];
       cpl_free_err[u] = i_cpl_valid[u] && !i_entry_valid[tag] && !i_drain_open;
       cpl_check[u] = i_cpl_valid[u] && i_entry_valid[tag] && !quiet
-          && i_entry_shape[tag].dst.kind != DST_NONE && !i_entry_shape[tag].malformed;
+          && i_entry_shape[tag].dst.kind != DST_NONE;
     end
   end
 
@@ -266,18 +266,24 @@ module avc_issue_board
     logic opnd_gclk;
     logic read_now;
     logic [NUM_FUS-1:0] take_hit;
+    reg_mask_t step_read_now;
     reg_mask_t step_read_nxt;
+    logic step_enable;
 
     always_comb begin
       for (int u = 0; u < NUM_FUS; u++) begin
         take_hit[u] = i_take_valid[u] && i_take_tag[u] == vcu_tag_t'(d);
       end
-      step_read_nxt = range_read_regs(i_entry_shape[d], i_entry_accept[d], i_entry_end[d]);
+      step_read_now = range_read_regs(i_entry_shape[d], i_entry_accept[d], i_entry_end[d]);
+      step_read_nxt = step_read_now;
       for (int u = 0; u < NUM_FUS; u++) begin
         if (take_hit[u]) step_read_nxt = take_read_r[u] & step_read_r[d];
       end
       if (alloc_onehot[d]) step_read_nxt = '1;
     end
+
+    assign step_enable = alloc_onehot[d] || take_hit != '0
+        || (i_entry_valid[d] && step_read_r[d] != step_read_now);
 
     assign read_now = i_read_fire && i_read_tag == vcu_tag_t'(d);
 
@@ -285,7 +291,7 @@ module avc_issue_board
         .FLOPS(NUM_REGS)
     ) u_step_gate (
         .i_clk    (i_clk),
-        .i_enable (alloc_onehot[d] || i_entry_valid[d]),
+        .i_enable (step_enable),
         .i_test_en(i_test_en),
         .o_gclk   (step_gclk)
     );

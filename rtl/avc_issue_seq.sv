@@ -117,7 +117,19 @@ module avc_issue_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // An FU with no head gets one only from a new entry, so the register sleeps without either.
+  logic head_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(NUM_ENTRIES)
+  ) u_head_gate (
+      .i_clk    (i_clk),
+      .i_enable (!i_rst_n || i_alloc_valid || head_r != '0),
+      .i_test_en(i_test_en),
+      .o_gclk   (head_gclk)
+  );
+
+  always_ff @(posedge head_gclk) begin
     if (!i_rst_n) begin
       head_r <= '0;
     end else begin
@@ -265,8 +277,8 @@ module avc_issue_seq
   int unsigned total_flops;
   int unsigned enabled_flops;
 
-  assign total_flops   = UNGATED_FLOPS + u_step_gate.total_flops;
-  assign enabled_flops = UNGATED_FLOPS + u_step_gate.enabled_flops;
+  assign total_flops   = UNGATED_FLOPS + u_head_gate.total_flops + u_step_gate.total_flops;
+  assign enabled_flops = UNGATED_FLOPS + u_head_gate.enabled_flops + u_step_gate.enabled_flops;
 `endif
 
   // Assertions
