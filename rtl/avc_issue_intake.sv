@@ -273,7 +273,12 @@ module avc_issue_intake
   assign killed = i_kill_valid && i_kill_mask[stage_r.tag];
   assign o_alloc_valid = stage_valid_r && i_rst_n && !killed;
   assign o_alloc_tag = stage_r.tag;
-  assign o_alloc_write_regs = range_write_regs(o_alloc_shape, o_alloc_end);
+
+  // Take W from the group range before the stop. A stop of the staged instruction would put
+  // the notice in front of the scoreboard's W write, so the registers that it drops leave W a
+  // cycle later, when the scoreboard cuts W to the entry's lowered end. A larger W can only
+  // hold a younger step back.
+  assign o_alloc_write_regs = range_write_regs(o_alloc_shape, decode_r.end_group);
   assign o_alloc_opnd_regs = decode_r.opnd_regs;
   assign o_alloc_job_valid = o_alloc_valid && decode_r.owes_beats;
 
