@@ -1,0 +1,140 @@
+// Random tests
+
+// A short run of every kind with the knobs as drawn
+class issue_smoke_test extends issue_test;
+  `issue_register_test(issue_smoke_test, "smoke")
+
+  virtual function void configure(issue_env env);
+    env.knobs.num_instrs = 60;
+  endfunction
+endclass
+
+// Every operand use, knobs drawn again now and then
+class issue_random_mix_test extends issue_test;
+  `issue_register_test(issue_random_mix_test, "random_mix")
+
+  virtual function void configure(issue_env env);
+    env.knobs.num_instrs = 500;
+    configure_more(env);
+  endfunction
+
+  virtual task run(issue_env env);
+    while (!env.idle()) begin
+      env.wait_cycles(urange(800, 2000));
+      if (env.idle() || !env.source_left()) break;
+      if (!env.knobs.randomize()) $fatal(1, "knob randomization failed");
+      configure_more(env);
+      env.apply_knobs();
+      $display("cycle %0d: new knobs: %s", env.cycle, env.knobs.describe());
+    end
+  endtask
+
+  virtual function void configure_more(issue_env env);
+  endfunction
+endclass
+
+// Segments, masks, indices and vstart above zero in memory-heavy traffic
+class issue_random_memory_test extends issue_random_mix_test;
+  `issue_register_test(issue_random_memory_test, "random_memory")
+
+  virtual function void configure_more(issue_env env);
+    env.knobs.weight_load = urange(6, 10);
+    env.knobs.weight_store = urange(4, 10);
+    env.knobs.weight_arith = urange(1, 4);
+    env.knobs.weight_width = 1;
+    env.knobs.weight_perm = 1;
+    env.knobs.weight_end = urange(1, 3);
+    env.knobs.segment_pct = urange(30, 60);
+    env.knobs.masked_pct = urange(30, 70);
+    env.knobs.vstart_pct = urange(10, 30);
+    env.knobs.reg_window = urange(0, 1);
+  endfunction
+endclass
+
+// FU ready and completion latency over their whole range, out of order across FUs
+class issue_random_latency_test extends issue_random_mix_test;
+  `issue_register_test(issue_random_latency_test, "random_latency")
+
+  virtual function void configure_more(issue_env env);
+    env.knobs.fu_ready_pct = urange(10, 100);
+    env.knobs.latency_min = urange(1, 3);
+    env.knobs.latency_max = urange(10, 60);
+    env.knobs.opnd_ready_pct = urange(20, 100);
+    env.knobs.reg_window = 0;
+    env.knobs.spread();
+    for (int f = 0; f < NUM_FUS; f++) env.knobs.fu_ready_pct_of[f] = urange(10, 100);
+  endfunction
+endclass
+
+// Flushes of youngest suffixes, the staged dispatch among them
+class issue_random_kills_test extends issue_random_mix_test;
+  `issue_register_test(issue_random_kills_test, "random_kills")
+
+  virtual function void configure_more(issue_env env);
+    env.knobs.flush_pm = urange(10, 40);
+    env.knobs.phantom_pct = urange(30, 90);
+    env.knobs.dispatch_gap_pct = urange(0, 20);
+  endfunction
+endclass
+
+// Traps, trims and interrupts at legal stops, with their kills
+class issue_random_stops_test extends issue_random_mix_test;
+  `issue_register_test(issue_random_stops_test, "random_stops")
+
+  virtual function void configure_more(issue_env env);
+    env.knobs.trap_pm = urange(10, 40);
+    env.knobs.irq_pm = urange(5, 25);
+    env.knobs.flush_pm = urange(0, 5);
+    env.knobs.weight_load = urange(4, 10);
+    env.knobs.weight_store = urange(2, 6);
+    env.knobs.phantom_pct = urange(0, 60);
+  endfunction
+endclass
+
+// A full table whose head retires while its slot is dispatched again
+class issue_retire_redispatch_test extends issue_random_mix_test;
+  `issue_register_test(issue_retire_redispatch_test, "retire_redispatch")
+
+  virtual function void configure_more(issue_env env);
+    env.knobs.dispatch_gap_pct = 0;
+    env.knobs.retire_pct = urange(15, 50);
+    env.knobs.fu_ready_pct = urange(70, 100);
+    env.knobs.latency_max = urange(4, 10);
+    env.knobs.empty_pct = urange(5, 20);
+    env.knobs.spread();
+  endfunction
+
+  virtual function void final_check(issue_env env);
+    $display("same-cycle redispatches into a retiring slot: %0d", env.vcu.redispatches);
+    env.sb.check(env.vcu.redispatches >= 20, $sformatf("only %0d redispatches into a retiring slot",
+                                                       env.vcu.redispatches));
+  endfunction
+endclass
+
+// Reset in mid-traffic, each followed by a dispatch in the first cycle after it
+class issue_reset_midtraffic_test extends issue_test;
+  `issue_register_test(issue_reset_midtraffic_test, "reset_midtraffic")
+
+  virtual function void configure(issue_env env);
+    env.knobs.num_instrs = 400;
+    env.knobs.dispatch_gap_pct = 0;
+    env.knobs.flush_pm = 5;
+    env.knobs.trap_pm = 5;
+  endfunction
+
+  virtual task run(issue_env env);
+    int resets = urange(6, 10);
+    for (int i = 0; i < resets && env.source_left(); i++) begin
+      env.wait_cycles(chance(20) ? urange(1, 10) : urange(100, 400));
+      while (env.vcu.entries.size() < 3 && env.source_left()) env.wait_cycles(1);
+      $display("cycle %0d: reset %0d of %0d for %s", env.cycle, i + 1, resets, "mid-traffic");
+      env.assert_reset(urange(1, 4));
+    end
+  endtask
+
+  virtual function void final_check(issue_env env);
+    $display("resets %0d, dispatches in the first cycle after a reset %0d", env.resets, env.first_cycle_dispatches);
+    env.sb.check(env.resets >= 6, $sformatf("only %0d resets", env.resets));
+    env.sb.check(env.first_cycle_dispatches >= env.resets, "a reset was not followed by a dispatch in its first cycle");
+  endfunction
+endclass
