@@ -63,7 +63,7 @@ class issue_fu_model;
   // The FU takes a step; it drops one of a killed tag or at or above a stop
   function void take(issue_instr instr, int index, int t);
     takes++;
-    if (instr.vcu_kill_cycle <= t || instr.dead(t + 1) || instr.steps[index].elem_lo >= instr.vcu_stop) begin
+    if (instr.vcu_kill_cycle <= t || instr.forgotten || instr.dead(t + 1) || instr.steps[index].elem_lo >= instr.vcu_stop) begin
       drops++;
       return;
     end
@@ -84,7 +84,7 @@ class issue_fu_model;
       issue_instr instr = end_watch[i];
       int last = instr.steps_below(instr.vcu_stop);
       bit all_taken = 1'b1;
-      if (instr.vcu_kill_cycle < NEVER || instr.dead(t)) begin
+      if (instr.vcu_kill_cycle < NEVER || instr.forgotten || instr.dead(t)) begin
         end_watch.delete(i);
         continue;
       end

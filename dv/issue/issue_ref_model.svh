@@ -248,10 +248,7 @@ class issue_ref_model;
     // The presented step must be the FU's next step
     if (instr == null || out.step[f].tag != instr.tag) begin
       issue_instr other = any_with_tag(out.step[f].tag);
-      if (other != null && other.dead(cycle)) begin
-        killed_presented++;
-        late_killed = max2(late_killed, cycle - other.gone_cycle());
-      end
+      if (other != null && other.dead(cycle)) late_killed = max2(late_killed, cycle - other.gone_cycle());
       if (instr == null)
         sb.fail($sformatf("FU %0d: step %s presented, but the FU owes no step (tag %0d is %s)", f,
                           step_text(out.step[f]), out.step[f].tag, fate(other)));
@@ -263,6 +260,7 @@ class issue_ref_model;
       return;
     end
     cand[f] = instr;
+    if (instr.kill_cycle == cycle) killed_presented++;
     compare_step(f, instr, out.step[f]);
     if (held != "")
       sb.fail($sformatf("FU %0d: step (%0d,%0d) of %s presented while held:%s", f, instr.steps[instr.accept].group,
@@ -384,6 +382,8 @@ class issue_ref_model;
       return;
     end
     if (out.opnd.tag !== beats[0].instr.tag || out.opnd.data !== beats[0].data) begin
+      issue_instr other = any_with_tag(out.opnd.tag);
+      if (other != null && other.gone_cycle() < cycle) late_killed = max2(late_killed, cycle - other.gone_cycle());
       sb.fail($sformatf("operand beat tag %0d data %h..., want tag %0d data %h... (v%0d read in cycle %0d for %s)",
                         out.opnd.tag, out.opnd.data[63:0], beats[0].instr.tag, beats[0].data[63:0],
                         beats[0].reg_num, beats[0].cycle, beats[0].instr.name()));
