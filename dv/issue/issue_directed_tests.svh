@@ -99,7 +99,7 @@ class issue_reset_first_cycle_test extends issue_directed_test;
       instr.evl = min2(instr.evl, reg_elems(instr.eew));
       void'(send(env, instr, "first cycle after reset"));
       while (env.reset_left > 0) env.wait_cycles(1);
-      reset_end = env.cycle + 1;
+      reset_end = env.cycle;
       env.wait_done(instr);
       env.sb.check(instr.dispatch_cycle == reset_end,
                    $sformatf("%s dispatched in cycle %0d, reset ended before %0d", instr.name(), instr.dispatch_cycle,
