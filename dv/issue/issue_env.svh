@@ -205,7 +205,7 @@ class issue_env;
         activity = 1'b1;
       end
       if (in.disp_valid) begin
-        issue_instr instr = vcu.entries.size() > 0 ? vcu.entries[$] : null;
+        issue_instr instr = vcu.last_dispatched;
         if (instr == null || instr.dispatch_cycle != cycle) sb.fail("model: dispatch without its instruction");
         else begin
           if (in.disp !== instr.payload()) sb.fail("model: dispatch payload differs from its instruction");
@@ -274,8 +274,8 @@ class issue_env;
                                 issue_coverage::NOTICE_IRQ_STOP);
     if (in.ret_valid) begin
       coverage.notice_cg.sample(issue_coverage::NOTICE_RETIRE);
-      if (vcu.entries.size() > 0 && vcu.entries[$].dispatch_cycle == cycle - 1
-          && vcu.entries[$].tag == in.ret.tag)
+      if (vcu.last_dispatched != null && vcu.last_dispatched.dispatch_cycle == cycle - 1
+          && vcu.last_dispatched.tag == in.ret.tag)
         coverage.notice_cg.sample(issue_coverage::NOTICE_REDISPATCH);
     end
     for (int f = 0; f < NUM_FUS; f++) begin

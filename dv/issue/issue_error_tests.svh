@@ -7,7 +7,7 @@ class issue_error_test extends issue_test;
   bit armed;
 
   virtual function void configure(issue_env env);
-    env.knobs.num_instrs = 200;
+    env.knobs.num_instrs = 300;
     env.knobs.phantom_pct = 40;
     setup(env);
   endfunction
@@ -17,10 +17,13 @@ class issue_error_test extends issue_test;
 
   virtual task run(issue_env env);
     $assertoff(0, tb_issue.dut);
-    while (injections < wanted && env.source_left()) begin
+    while (injections < wanted) begin
       env.wait_cycles(urange(20, 120));
       armed = 1'b1;
-      while (armed && env.source_left()) env.wait_cycles(1);
+      while (armed) begin
+        if (!env.source_left()) env.knobs.num_instrs += 20;
+        env.wait_cycles(1);
+      end
     end
     env.wait_idle();
     $asserton(0, tb_issue.dut);
@@ -141,7 +144,7 @@ class issue_err_shape_test extends issue_error_test;
 
   virtual function void drive(issue_env env, ref issue_in_t in);
     issue_instr instr;
-    if (!armed || env.vcu.queue.size() > 1) return;
+    if (!armed) return;
     instr = bad_shape(env, injections % 4);
     if (instr == null) return;
     env.vcu.queue.push_front(instr);

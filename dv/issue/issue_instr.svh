@@ -31,6 +31,7 @@ class issue_instr;
 
   // VCU side
   int dispatch_cycle = NEVER;
+  int order = NEVER;
   int vcu_kill_cycle = NEVER;
   int retire_cycle = NEVER;
   bit forgotten;

@@ -124,9 +124,10 @@ class issue_reset_midtraffic_test extends issue_test;
 
   virtual task run(issue_env env);
     int resets = urange(6, 10);
-    for (int i = 0; i < resets && env.source_left(); i++) begin
+    for (int i = 0; i < resets; i++) begin
       env.wait_cycles(chance(20) ? urange(1, 10) : urange(100, 400));
-      while (env.vcu.entries.size() < 3 && env.source_left()) env.wait_cycles(1);
+      if (env.vcu.generated + 40 > env.knobs.num_instrs) env.knobs.num_instrs += 60;
+      while (env.vcu.entries.size() < 3) env.wait_cycles(1);
       $display("cycle %0d: reset %0d of %0d for %s", env.cycle, i + 1, resets, "mid-traffic");
       env.assert_reset(urange(1, 4));
     end

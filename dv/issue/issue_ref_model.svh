@@ -163,7 +163,7 @@ class issue_ref_model;
       issue_instr older = instrs[i];
       reg_mask_t w;
       reg_mask_t r;
-      if (older.seq >= instr.seq) break;
+      if (older.order >= instr.order) break;
       if (older.dead(cycle) || !older.joined) continue;
       w = older.write_set();
       r = older.read_set();
@@ -212,8 +212,8 @@ class issue_ref_model;
     // Latency of the next step
     if (instr != null) begin
       held = holds(instr, instr.accept, raw, waw, war);
-      if (key_seq[f] != instr.seq || key_index[f] != instr.accept) begin
-        key_seq[f] = instr.seq;
+      if (key_seq[f] != instr.order || key_index[f] != instr.accept) begin
+        key_seq[f] = instr.order;
         key_index[f] = instr.accept;
         free_since[f] = held == "" ? cycle : NEVER;
         exempt[f] = notice_cycle >= cycle - 1 || read_cycle >= cycle - 1;
@@ -344,7 +344,7 @@ class issue_ref_model;
     if (read_job.free_cycle >= cycle)
       foreach (instrs[i]) begin
         issue_instr older = instrs[i];
-        if (older.seq >= read_job.seq) break;
+        if (older.order >= read_job.order) break;
         if (older.dead(cycle) || !older.joined) continue;
         if (older.write_set()[out.rf_read_reg])
           sb.fail($sformatf("read of v%0d for %s while older %s still writes it", out.rf_read_reg,
@@ -415,7 +415,7 @@ class issue_ref_model;
       read.cycle = cycle;
       read.data = rf.value[read.reg_num];
       if (read_job.free_cycle >= cycle && rf.writer[read.reg_num] != null
-          && rf.writer[read.reg_num].seq > read_job.seq && read_job.kill_cycle > cycle)
+          && rf.writer[read.reg_num].order > read_job.order && read_job.kill_cycle > cycle)
         sb.fail($sformatf("read of v%0d for %s returns the value that younger %s wrote in cycle %0d",
                           read.reg_num, read_job.name(), rf.writer[read.reg_num].name(), rf.write_cycle[read.reg_num]));
       read_job.next_read++;
@@ -460,7 +460,7 @@ class issue_ref_model;
     int outstanding = 0;
     foreach (instrs[i]) begin
       issue_instr old = instrs[i];
-      if (old != instr && old.tag == instr.tag && old.seq < instr.seq && !old.dead(cycle + 1)) begin
+      if (old != instr && old.tag == instr.tag && old.order < instr.order && !old.dead(cycle + 1)) begin
         expect_error(IERR_REPLACE, $sformatf("%s replaces %s, which got no retire record", instr.name(), old.name()));
         old.drop_cycle = cycle;
         notice_cycle = cycle;
@@ -504,7 +504,7 @@ class issue_ref_model;
   // A write of a register, checked against every read made before it
   function void write_reg(int r, issue_instr writer);
     foreach (watch[i])
-      if (int'(watch[i].reg_num) == r && watch[i].instr.seq > writer.seq && watch[i].cycle <= cycle
+      if (int'(watch[i].reg_num) == r && watch[i].instr.order > writer.order && watch[i].cycle <= cycle
           && watch[i].instr.free_cycle >= watch[i].cycle && watch[i].instr.kill_cycle > watch[i].cycle)
         sb.fail($sformatf("read of v%0d for %s in cycle %0d came before older %s wrote it in cycle %0d", r,
                           watch[i].instr.name(), watch[i].cycle, writer.name(), cycle));
@@ -574,6 +574,11 @@ class issue_ref_model;
           || job.next_read >= job.reads.size())
         jobs.delete(i);
     end
+    for (int i = beats.size() - 1; i >= 0; i--)
+      if (min2(beats[i].instr.kill_cycle, beats[i].instr.drop_cycle) < cycle || beats[i].instr.reset_lost) begin
+        beats.delete(i);
+        beats_dropped++;
+      end
     for (int i = watch.size() - 1; i >= 0; i--)
       if (watch[i].instr.gone_cycle() < cycle) watch.delete(i);
   endfunction

@@ -18,6 +18,7 @@ class issue_vcu_model;
   int drain_end = -1;
   int generated;
   issue_instr blocked_by;
+  issue_instr last_dispatched;
   bit dispatch_off;
   bit irq_this_cycle;
 
@@ -196,6 +197,7 @@ class issue_vcu_model;
         instr.tag = vcu_tag_t'(tag);
         instr.stag = scalar_tag_t'(next_stag);
         instr.dispatch_cycle = t;
+        instr.order = dispatched;
         if (record_due && record_at == t + 1 && record_payload.tag == vcu_tag_t'(tag)) redispatches++;
         if (victim != null) begin
           victim.forgotten = 1'b1;
@@ -207,6 +209,7 @@ class issue_vcu_model;
         end else next_tag = (next_tag + 1) % NUM_ENTRIES;
         next_stag = (next_stag + 1) % (1 << SCALAR_TAG_W);
         entries.push_back(instr);
+        last_dispatched = instr;
         in.disp_valid = 1'b1;
         in.disp = instr.payload();
         dispatched++;
