@@ -348,7 +348,9 @@ class issue_env;
   function void print(issue_in_t in, issue_out_t out);
     string line = "";
     if (in.rst_n !== 1'b1) line = " reset";
-    if (in.disp_valid) line = {line, $sformatf(" disp tag %0d %s", in.disp.tag, in.disp.fu.name())};
+    if (in.disp_valid)
+      line = {line, $sformatf(" disp tag %0d %s", in.disp.tag,
+                              vcu.last_dispatched == null ? "" : {vcu.last_dispatched.name(), ": ", vcu.last_dispatched.shape_text()})};
     for (int f = 0; f < NUM_FUS; f++) begin
       if (out.step_valid[f])
         line = {line, $sformatf(" s%0d:%0d(%0d,%0d)%s", f, out.step[f].tag, out.step[f].group, out.step[f].field,

@@ -152,6 +152,15 @@ class issue_ref_model;
     return null;
   endfunction
 
+  // Instruction in the dispatch stage that will be the FU's next once it joins
+  function issue_instr staged_of(int fu);
+    foreach (instrs[i])
+      if (int'(instrs[i].fu) == fu && instrs[i].dispatch_cycle == cycle - 1 && !instrs[i].dead(cycle)
+          && instrs[i].steps.size() > 0)
+        return instrs[i];
+    return null;
+  endfunction
+
   // Holds on a step from every older instruction; returns a description, empty when none
   function string holds(issue_instr instr, int index, output bit raw, output bit waw, output bit war);
     issue_ref_step_t step = instr.steps[index];
@@ -197,6 +206,7 @@ class issue_ref_model;
     bit waw;
     bit war;
     string held = "";
+    issue_instr track;
     cand[f] = null;
 
     // Stability of a step that was not taken; a notice that drops it may withdraw it
@@ -209,12 +219,13 @@ class issue_ref_model;
                           valid ? "changed" : "withdrawn", valid ? step_text(out.step[f]) : "nothing"));
     end
 
-    // Latency of the next step
-    if (instr != null) begin
-      held = holds(instr, instr.accept, raw, waw, war);
-      if (key_seq[f] != instr.order || key_index[f] != instr.accept) begin
-        key_seq[f] = instr.order;
-        key_index[f] = instr.accept;
+    // Latency of the next step, followed from the dispatch stage on
+    track = instr != null ? instr : staged_of(f);
+    if (track != null) begin
+      held = holds(track, track.accept, raw, waw, war);
+      if (key_seq[f] != track.order || key_index[f] != track.accept) begin
+        key_seq[f] = track.order;
+        key_index[f] = track.accept;
         free_since[f] = held == "" ? cycle : NEVER;
         exempt[f] = notice_cycle >= cycle - 1 || read_cycle >= cycle - 1;
         late_reported[f] = 1'b0;
@@ -225,13 +236,13 @@ class issue_ref_model;
         free_since[f] = cycle;
         exempt[f] = notice_cycle >= cycle - 1 || read_cycle >= cycle - 1;
       end
-      if (held != "") begin
+      if (held != "" && instr != null) begin
         held_raw += int'(raw);
         held_waw += int'(waw);
         held_war += int'(war);
       end
-      if (check_latency && !valid && !exempt[f] && free_since[f] < NEVER && !late_reported[f]) begin
-        int due = free_since[f] <= instr.dispatch_cycle + 2 ? instr.dispatch_cycle + 3 : free_since[f] + 2;
+      if (check_latency && instr != null && !valid && !exempt[f] && free_since[f] < NEVER && !late_reported[f]) begin
+        int due = max2(instr.dispatch_cycle + 3, free_since[f] + 2);
         if (cycle >= due) begin
           late_reported[f] = 1'b1;
           sb.fail($sformatf("FU %0d: step %s of %s not presented by cycle %0d: dispatched in %0d, no hold since %0d",
