@@ -24,13 +24,11 @@ class issue_env;
   bit trace;
   int resets;
   int first_cycle_dispatches;
-  bit dispatch_after_reset;
   logic [ISSUE_ERR_W-1:0] seen_errors;
   logic [ISSUE_ERR_W-1:0] late_errors;
   issue_write_t writes[NUM_FUS];
   bit read_data_due;
   logic [VLEN-1:0] read_data;
-  int hold_seen[3];
 
   function new(issue_test test);
     this.test = test;
@@ -42,7 +40,7 @@ class issue_env;
     sb = new();
     refm = new(rf);
     refm.sb = sb;
-    vcu = new(knobs, source);
+    vcu = new(knobs);
     for (int f = 0; f < NUM_FUS; f++) begin
       fus[f] = new(f, knobs);
       vcu.fus[f] = fus[f];
@@ -138,7 +136,6 @@ class issue_env;
       reset_left--;
       vcu.reset();
       foreach (fus[f]) fus[f].reset();
-      dispatch_after_reset = 1'b1;
       return;
     end
     in.rst_n = 1'b1;
@@ -184,7 +181,6 @@ class issue_env;
       reset_done = 1'b1;
       if (in_reset && in.disp_valid) first_cycle_dispatches++;
       in_reset = 1'b0;
-      dispatch_after_reset = 1'b0;
 
       // Outputs must be known out of reset
       if ($isunknown({out.step_valid, out.rf_read_valid, out.opnd_valid, out.err_status}))
@@ -333,6 +329,7 @@ class issue_env;
     $display("stats: dispatched %0d, retired %0d, same-cycle redispatches %0d, kills %0d of %0d instructions (%0d staged), traps %0d, trims %0d, interrupts stop %0d after %0d head %0d idle %0d, replaces %0d, resets %0d",
              vcu.dispatched, vcu.retirements, vcu.redispatches, vcu.kills_sent, vcu.killed_instrs, vcu.staged_kills,
              vcu.traps, vcu.trims, vcu.irq_stops, vcu.irq_after, vcu.irq_head, vcu.irq_idle, vcu.replaces, resets);
+    $display("stats: worst dispatch to first step %0d cycles", refm.worst_first_step);
     $display("stats: steps taken %0d, dropped by stops %0d, holds seen raw %0d waw %0d war %0d, reads %0d, beats %0d taken %0d dropped, register writes %0d",
              refm.steps_taken, refm.stop_drops, refm.held_raw, refm.held_waw, refm.held_war, refm.reads,
              refm.beats_taken, refm.beats_dropped, rf.writes);

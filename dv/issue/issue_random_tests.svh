@@ -81,9 +81,14 @@ endclass
 class issue_random_stops_test extends issue_random_mix_test;
   `issue_register_test(issue_random_stops_test, "random_stops")
 
+  virtual function void configure(issue_env env);
+    env.knobs.num_instrs = 800;
+    configure_more(env);
+  endfunction
+
   virtual function void configure_more(issue_env env);
-    env.knobs.trap_pm = urange(10, 40);
-    env.knobs.irq_pm = urange(5, 25);
+    env.knobs.trap_pm = urange(40, 100);
+    env.knobs.irq_pm = urange(20, 50);
     env.knobs.flush_pm = urange(0, 5);
     env.knobs.weight_load = urange(4, 10);
     env.knobs.weight_store = urange(2, 6);

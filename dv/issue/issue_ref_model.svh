@@ -63,7 +63,6 @@ class issue_ref_model;
   int late_killed = -1;
   int worst_first_step = -1;
   int stop_drops;
-  int replaced_records;
 
   function new(issue_rf_model rf);
     this.rf = rf;
@@ -271,7 +270,7 @@ class issue_ref_model;
       return;
     end
     cand[f] = instr;
-    if (instr.kill_cycle == cycle) killed_presented++;
+    if (in.kill_valid && in.kill_mask[instr.tag]) killed_presented++;
     compare_step(f, instr, out.step[f]);
     if (held != "")
       sb.fail($sformatf("FU %0d: step (%0d,%0d) of %s presented while held:%s", f, instr.steps[instr.accept].group,
@@ -399,7 +398,7 @@ class issue_ref_model;
                         out.opnd.tag, out.opnd.data[63:0], beats[0].instr.tag, beats[0].data[63:0],
                         beats[0].reg_num, beats[0].cycle, beats[0].instr.name()));
     end
-    if (beats[0].instr.kill_cycle == cycle) killed_beats_presented++;
+    if (in.kill_valid && in.kill_mask[out.opnd.tag]) killed_beats_presented++;
     beat_waiting = in.opnd_ready !== 1'b1;
     waiting_beat = out.opnd;
     waiting_beat_instr = beats[0].instr;

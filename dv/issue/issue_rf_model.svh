@@ -34,8 +34,6 @@ endclass
 class issue_mau_model;
   int ready_pct = 100;
   bit hold_low;
-  int beats;
-  int dropped;
 
   function logic ready();
     if (hold_low) return 1'b0;

@@ -7,7 +7,6 @@ typedef struct {
 
 class issue_vcu_model;
   issue_knobs knobs;
-  issue_source source;
   issue_fu_model fus[NUM_FUS];
   issue_instr entries[$];
   issue_instr queue[$];
@@ -58,9 +57,8 @@ class issue_vcu_model;
   int irq_idle;
   int replaces;
 
-  function new(issue_knobs knobs, issue_source source);
+  function new(issue_knobs knobs);
     this.knobs = knobs;
-    this.source = source;
   endfunction
 
   function void reset();
