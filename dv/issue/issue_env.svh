@@ -326,9 +326,10 @@ class issue_env;
           sb.fail($sformatf("error bit %s never set", issue_err_bit_e'(b)));
       test.final_check(this);
     end
-    $display("stats: dispatched %0d, retired %0d, same-cycle redispatches %0d, kills %0d of %0d instructions (%0d staged), traps %0d, trims %0d, interrupts stop %0d after %0d head %0d idle %0d, replaces %0d, resets %0d",
+    $display("stats: dispatched %0d, retired %0d, same-cycle redispatches %0d, kills %0d of %0d instructions (%0d staged), traps %0d, trims %0d, interrupts stop %0d after %0d head %0d idle %0d, stop and kill in one cycle %0d, replaces %0d, resets %0d",
              vcu.dispatched, vcu.retirements, vcu.redispatches, vcu.kills_sent, vcu.killed_instrs, vcu.staged_kills,
-             vcu.traps, vcu.trims, vcu.irq_stops, vcu.irq_after, vcu.irq_head, vcu.irq_idle, vcu.replaces, resets);
+             vcu.traps, vcu.trims, vcu.irq_stops, vcu.irq_after, vcu.irq_head, vcu.irq_idle, vcu.stop_kill_meets,
+             vcu.replaces, resets);
     $display("stats: worst dispatch to first step %0d cycles", refm.worst_first_step);
     $display("stats: steps taken %0d, dropped by stops %0d, holds seen raw %0d waw %0d war %0d, reads %0d, beats %0d taken %0d dropped, register writes %0d",
              refm.steps_taken, refm.stop_drops, refm.held_raw, refm.held_waw, refm.held_war, refm.reads,

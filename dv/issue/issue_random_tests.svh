@@ -89,7 +89,7 @@ class issue_random_stops_test extends issue_random_mix_test;
   virtual function void configure_more(issue_env env);
     env.knobs.trap_pm = urange(40, 100);
     env.knobs.irq_pm = urange(20, 50);
-    env.knobs.flush_pm = urange(0, 5);
+    env.knobs.flush_pm = urange(5, 15);
     env.knobs.weight_load = urange(4, 10);
     env.knobs.weight_store = urange(2, 6);
     env.knobs.phantom_pct = urange(0, 60);

@@ -18,6 +18,9 @@ class issue_vcu_model;
   int generated;
   issue_instr blocked_by;
   issue_instr last_dispatched;
+  issue_instr just_killed[$];
+  int just_killed_cycle = -1;
+  int stop_kill_meets;
   bit dispatch_off;
   bit irq_this_cycle;
 
@@ -104,6 +107,9 @@ class issue_vcu_model;
       issue_instr instr = entries[i];
       kill.mask[instr.tag] = 1'b1;
       instr.vcu_kill_cycle = t;
+      if (just_killed_cycle != t) just_killed.delete();
+      just_killed_cycle = t;
+      just_killed.push_back(instr);
       if (instr.dispatch_cycle == t) staged_kills++;
       foreach (fus[f]) fus[f].notice_kill(instr, t + 1);
       if (blocked_by == instr) blocked_by = null;
@@ -177,7 +183,9 @@ class issue_vcu_model;
     end
 
     // Interrupt accept, which takes the cycle from dispatch
-    if (!event_due && (force_irq || (knobs.irq_pm > 0 && urange(0, 999) < knobs.irq_pm))) void'(accept_irq(in, t));
+    if (!event_due && (force_irq || (knobs.irq_pm > 0 && urange(0, 999) < knobs.irq_pm)
+                       || (knobs.irq_pm > 0 && just_killed_cycle == t - 1 && chance(40))))
+      void'(accept_irq(in, t));
 
     // Dispatch, into the slot of a head retiring in this cycle too
     if (!irq_this_cycle && !dispatch_off && t > drain_end && blocked_by == null && queue.size() > 0
@@ -291,6 +299,25 @@ class issue_vcu_model;
     issue_instr point;
     issue_instr candidates[$];
     foreach (entries[i]) if (entries[i].vcu_stop < NEVER) return 1'b0;
+
+    // A flush of the previous cycle can kill the point that the accept names, so the stop and
+    // the broadcast meet in one cycle and the kill wins
+    if (!force_irq && in.kill_valid && kills.size() == 0 && just_killed_cycle == t - 1 && chance(50)) begin
+      foreach (just_killed[i])
+        if (just_killed[i].dispatch_cycle <= t - 2 && just_killed[i].steps.size() > 0) begin
+          point = just_killed[i];
+          in.irq_accept = random_irq_accept_t();
+          in.irq_accept_valid = 1'b1;
+          in.irq_accept.after = 1'b0;
+          in.irq_accept.idle = 1'b0;
+          in.irq_accept.stag = point.stag;
+          in.irq_accept.tag = point.tag;
+          in.irq_accept.vstart = VSTART_W'(urange(point.vstart, point.evl));
+          irq_this_cycle = 1'b1;
+          stop_kill_meets++;
+          return 1'b1;
+        end
+    end
     if (kills.size() > 0) return 1'b0;
     in.irq_accept = random_irq_accept_t();
     in.irq_accept.after = 1'b0;
