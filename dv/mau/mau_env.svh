@@ -264,6 +264,7 @@ class mau_env;
         sb.fail($sformatf({"a valid, ready or error output is unknown: instr_ready %b opnd_ready %b ",
                            "tlb %b xlate %b mem %b err %b"}, out.instr_ready, out.opnd_ready,
                           out.tlb_req_valid, out.xlate_valid, out.mem_valid, out.err_status));
+      vcu.probe = probe;
       vcu.observe(in, out);
       tlb.observe(in, out);
       for (int p = 0; p < XLATE_PORTS; p++)
@@ -334,6 +335,11 @@ class mau_env;
              vcu.killed_beat_presented);
     $display("stats: beats held ahead of their instruction in %0d cycles, killed beats taken with no beat owed %0d",
              vcu.early_held, vcu.killed_beats_dropped);
+    $display("stats: kill broadcasts of the oldest owing record %0d, ready checked against its buffer in %0d, beats dropped in them %0d",
+             vcu.kill_cycle_checked + vcu.kill_cycle_unchecked, vcu.kill_cycle_checked, vcu.kill_cycle_dropped);
+    if (vcu.kill_cycle_unchecked > 0)
+      $display("note: ready not checked in %0d of those broadcast cycles, because this bench does not connect the operand unit's inputs",
+               vcu.kill_cycle_unchecked);
     $display("figure: latest report for a killed tag %0d cycles after the broadcast (target 2, -1 when none came)",
              sb.kill_report_late);
     return sb.verdict();

@@ -57,6 +57,7 @@ class mau_op;
   int present_cycle;
   int seed;
   int beats_left;
+  int beats_taken;
   bit early_beats;
   int first_beat_cycle = -1;
   int first_beat_taken = -1;
@@ -82,6 +83,9 @@ class mau_op;
   int first_access_cycle = -1;
   int last_access_cycle = -1;
   int rec = -1;
+
+  // Beat buffers as the operand unit keeps them
+  bit beats_closed;
 
   function new();
     seq = next_seq++;
@@ -143,6 +147,15 @@ class mau_op;
 
   function int last_index_beat();
     return (evl - 1) / index_per_beat();
+  endfunction
+
+  // Buffer of the next beat to be taken, and its index group
+  function bit next_beat_mask();
+    return masked && beats_taken == 0;
+  endfunction
+
+  function int next_index_group();
+    return first_index_beat() + beats_taken - int'(masked);
   endfunction
 
   function logic [VLEN-1:0] index_beat(int group);

@@ -311,24 +311,26 @@ class mau_i3_hold_early_beat_test extends mau_early_beat_test;
   endfunction
 endclass
 
-// Ready in the broadcast cycle of a record that owed beats, by the letter of the rule: the killed
-// record owes nothing from that cycle, so a killed beat is taken and ready is low with no beat
+// Ready in the broadcast cycle that kills the oldest owing record follows that record's buffer. It is
+// low with the record's beat on the port and the index buffer full, and high with no beat and the buffers free.
 class mau_i3_kill_cycle_ready_test extends mau_early_beat_test;
   `mau_register_test(mau_i3_kill_cycle_ready_test, "mau_i3_kill_cycle_ready")
 
   mau_op killed;
+  bit full;
+  bit held_before;
+  int owed_before;
   int checked;
 
   virtual function void more_setup(mau_env env);
-    env.vcu.strict_kill_cycle = 1'b1;
     env.knobs.opnd_gap_pct = 0;
   endfunction
 
   virtual task run(mau_env env);
     for (int round = 0; round < 4; round++) begin
       mau_op after;
-      bit full = round < 2;
       int still = 0;
+      full = round < 2;
 
       // A full index buffer holds the next beat on the port, or the source holds the next beat back
       env.tlb.hold = full;
@@ -362,10 +364,33 @@ class mau_i3_kill_cycle_ready_test extends mau_early_beat_test;
   endtask
 
   virtual function void observe(mau_env env, mau_in_t in, mau_out_t out);
-    if (killed == null || env.cycle != killed.kill_cycle) return;
+    bit beat;
+    bit expected;
+    if (killed == null || !killed.accepted) return;
+    beat = in.opnd_valid === 1'b1 && in.opnd.tag == killed.tag;
+
+    // Note the beats owed and whether one waited on the port in the cycle before the broadcast
+    if (env.cycle == killed.kill_cycle - 1) begin
+      held_before = beat && out.opnd_ready === 1'b0;
+      owed_before = killed.beats_left;
+    end
+    if (env.cycle != killed.kill_cycle) return;
+
+    // Check the stimulus, then ready against the buffer
     checked++;
-    $display("cycle %0d: broadcast of %s, beat %s, ready %b", env.cycle, killed.name(),
-             in.opnd_valid ? $sformatf("of tag %0d", in.opnd.tag) : "none", out.opnd_ready);
+    expected = !full;
+    $display("cycle %0d: broadcast of %s with %0d beats owed, beat %s, ready %b, expected %b", env.cycle,
+             killed.name(), owed_before, beat ? "presented" : "none", out.opnd_ready, expected);
+    env.sb.check(owed_before > 0, $sformatf("%s owes no beat in its broadcast cycle", killed.name()));
+    if (full)
+      env.sb.check(beat && held_before, $sformatf("%s: no beat waited on the port before its broadcast cycle",
+                                                  killed.name()));
+    else
+      env.sb.check(in.opnd_valid !== 1'b1, $sformatf("a beat is presented in the broadcast cycle of %s",
+                                                     killed.name()));
+    env.sb.check(out.opnd_ready === expected,
+                 $sformatf("o_opnd_ready %b in the broadcast cycle of %s, expected %b because the index buffer is %s",
+                           out.opnd_ready, killed.name(), expected, full ? "full" : "free"));
   endfunction
 
   virtual function void extra_check(mau_env env);

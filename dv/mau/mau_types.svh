@@ -46,6 +46,18 @@ typedef struct packed {
   logic slot_reuse;
   logic slot_reuse_done;
   logic finish_clean;
+
+  // Operand unit inputs, for the beat buffers
+  logic opnd_inputs;
+  logic alloc;
+  rec_idx_t alloc_rec;
+  rec_idx_t opnd_rec;
+  logic idx_req_valid;
+  logic [ELEM_W-1:0] idx_req_elem;
+  logic walk_end;
+  rec_idx_t walk_end_rec;
+  logic [NUM_RECORDS-1:0] rec_kill_now;
+  logic [NUM_RECORDS-1:0] rec_stop_now;
 } mau_probe_t;
 
 // One memory access of the walk, as the reference model expects it
@@ -61,6 +73,9 @@ typedef struct {
 
 // Far-future cycle for conditions not met yet
 localparam int NEVER = 32'h3fff_ffff;
+
+// Mask beats and index beats that the MAU holds, each
+localparam int BEAT_BUFFER_DEPTH = 2;
 
 function automatic int max2(int a, int b);
   return a > b ? a : b;

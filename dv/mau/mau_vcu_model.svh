@@ -28,7 +28,14 @@ class mau_vcu_model;
   bit foreign_beat;
   bit hold_instr;
   bit hold_beats;
-  bit strict_kill_cycle;
+
+  // Beat buffers as the operand unit's inputs show them
+  mau_probe_t probe;
+  mau_op record_op[NUM_RECORDS];
+  mau_op intake_now;
+  mau_op mask_kept[$];
+  mau_op index_kept[$];
+  int index_group[$];
 
   // Drain window as the MAU sees it on its kill input
   int window_end = -1;
@@ -74,6 +81,9 @@ class mau_vcu_model;
   int killed_beat_presented;
   int early_held;
   int killed_beats_dropped;
+  int kill_cycle_dropped;
+  int kill_cycle_checked;
+  int kill_cycle_unchecked;
 
   function new(mau_knobs knobs, mau_scoreboard sb, mau_ref_model model, mau_tlb_model tlb);
     this.knobs = knobs;
@@ -104,6 +114,10 @@ class mau_vcu_model;
     instr_q.delete();
     beat_op.delete();
     beat_data.delete();
+    foreach (record_op[r]) record_op[r] = null;
+    mask_kept.delete();
+    index_kept.delete();
+    index_group.delete();
     instr_presenting = 1'b0;
     beat_presenting = 1'b0;
     next_tag = 0;
@@ -185,23 +199,23 @@ class mau_vcu_model;
     return op.accepted && cycle > op.intake_cycle;
   endfunction
 
-  // A record taken before this cycle that still owes a beat
-  function bit records_owe();
-    foreach (beat_op[i])
-      if (beat_op[i].accepted && !beat_op[i].dead_at(cycle)) return 1'b1;
-    return 1'b0;
+  // Oldest record that owes a beat, decided on the state at the start of the cycle
+  // A record owes from the cycle after its transfer and still owes in the cycle of its kill broadcast.
+  function mau_op oldest_owing();
+    if (beat_op.size() == 0 || !beat_op[0].accepted || beat_op[0].dead_at(cycle - 1)) return null;
+    return beat_op[0];
   endfunction
 
-  // Operand ready while no record owes a beat, which is high exactly for a beat of a killed tag
-  // A record owes from the cycle after its transfer, so a record taken in this cycle owes nothing yet.
-  // In the broadcast cycle of a record that owed beats the MAU lets ready follow that record, so
-  // only a taken live beat fails there unless a test asks for the strict rule. No live beat can be
-  // on the port then, because beats come in program order and a kill takes every younger instruction.
+  function bit records_owe();
+    return oldest_owing() != null;
+  endfunction
+
+  // Operand ready against the owing records
   function void check_opnd_ready(mau_in_t in, mau_out_t out);
     bit beat = in.opnd_valid === 1'b1;
     bit ready = out.opnd_ready === 1'b1;
     bit killed_tag;
-    bit owed_to_kill = 1'b0;
+    mau_op oldest = oldest_owing();
     mau_op own = beat && !foreign_beat && beat_op.size() > 0 ? beat_op[0] : null;
 
     // Track the window from the kill input
@@ -211,15 +225,14 @@ class mau_vcu_model;
       window_end = cycle + KILL_DRAIN - 1;
     end
     killed_tag = beat && window_tags[in.opnd.tag];
-    if (records_owe()) return;
-    foreach (beat_op[i]) if (beat_op[i].accepted && beat_op[i].kill_cycle == cycle) owed_to_kill = 1'b1;
-    if (owed_to_kill && !strict_kill_cycle) begin
-      if (beat && ready && killed_tag) killed_beats_dropped++;
-      if (beat && ready && !killed_tag)
-        sb.fail($sformatf("beat of tag %0d taken in a kill broadcast cycle that does not name it", in.opnd.tag));
+
+    // Broadcast cycle of the oldest owing record
+    if (oldest != null) begin
+      if (oldest.killed && oldest.kill_cycle == cycle) check_kill_cycle_ready(beat, ready, killed_tag, oldest, in);
       return;
     end
 
+    // No record owes, so ready is high exactly for a beat of a killed tag
     if (killed_tag) begin
       if (ready) killed_beats_dropped++;
       else sb.fail($sformatf("beat of tag %0d, killed in the drain window, held while no record owes a beat",
@@ -240,24 +253,117 @@ class mau_vcu_model;
     end
   endfunction
 
+  // Ready follows the killed record's buffer and ignores the beat, which is of a killed tag
+  function void check_kill_cycle_ready(bit beat, bit ready, bit killed_tag, mau_op oldest, mau_in_t in);
+    bit full;
+    string need;
+    if (beat && ready) begin
+      if (killed_tag) kill_cycle_dropped++;
+      else if (!foreign_beat)
+        sb.fail($sformatf("beat of tag %0d taken in the broadcast cycle of %s, which does not name it",
+                          in.opnd.tag, oldest.name()));
+    end
+
+    // Count the cycle as unchecked on a bench that does not connect the operand unit's inputs
+    if (probe.opnd_inputs !== 1'b1) begin
+      kill_cycle_unchecked++;
+      return;
+    end
+
+    full = needs_full_buffer(oldest, need);
+    kill_cycle_checked++;
+    if (ready == full)
+      sb.fail($sformatf("o_opnd_ready %b in the broadcast cycle of %s, which %s, with %s", ready, oldest.name(),
+                        need, beat ? $sformatf("a beat of tag %0d presented", in.opnd.tag) : "no beat presented"));
+  endfunction
+
+  // Whether the record's next beat needs a buffer that is full, with a note of why
+  function bit needs_full_buffer(mau_op op, output string need);
+    int held;
+    if (op.beats_closed) begin
+      need = "discards its beats";
+      return 1'b0;
+    end
+    held = op.next_beat_mask() ? mask_kept.size() : index_kept.size();
+    need = $sformatf("needs the %s buffer with %0d of %0d beats held", op.next_beat_mask() ? "mask" : "index",
+                     held, BEAT_BUFFER_DEPTH);
+    return held >= BEAT_BUFFER_DEPTH;
+  endfunction
+
+  // Beat buffers at the end of the cycle, from the port and the operand unit's inputs
+  function void track_buffers(mau_op taken);
+    mau_op closing[$];
+    if (probe.opnd_inputs !== 1'b1) return;
+
+    // Name the record of an instruction taken now
+    if (probe.alloc === 1'b1) record_op[probe.alloc_rec] = intake_now;
+
+    // Free the index beats of groups below the one the walk asks for
+    if (probe.idx_req_valid === 1'b1 && record_op[probe.opnd_rec] != null) begin
+      mau_op op = record_op[probe.opnd_rec];
+      int group = int'(probe.idx_req_elem) / op.index_per_beat();
+      for (int i = index_kept.size() - 1; i >= 0; i--)
+        if (index_kept[i] == op && index_group[i] < group) begin
+          index_kept.delete(i);
+          index_group.delete(i);
+        end
+    end
+
+    // Collect the records whose walk ends or that are killed or stopped now
+    if (probe.walk_end === 1'b1 && record_op[probe.walk_end_rec] != null)
+      closing.push_back(record_op[probe.walk_end_rec]);
+    for (int r = 0; r < NUM_RECORDS; r++)
+      if ((probe.rec_kill_now[r] === 1'b1 || probe.rec_stop_now[r] === 1'b1) && record_op[r] != null)
+        closing.push_back(record_op[r]);
+
+    // Keep a taken beat of a record that still uses its beats
+    foreach (closing[k]) if (closing[k] == taken) taken = null;
+    if (taken != null && taken.accepted && taken.intake_cycle < cycle && !taken.beats_closed) begin
+      if (taken.next_beat_mask()) begin
+        mask_kept.push_back(taken);
+      end else begin
+        index_kept.push_back(taken);
+        index_group.push_back(taken.next_index_group());
+      end
+    end
+
+    // Drop every beat of a record on its walk end, kill or stop
+    foreach (closing[k]) begin
+      closing[k].beats_closed = 1'b1;
+      for (int i = mask_kept.size() - 1; i >= 0; i--) if (mask_kept[i] == closing[k]) mask_kept.delete(i);
+      for (int i = index_kept.size() - 1; i >= 0; i--)
+        if (index_kept[i] == closing[k]) begin
+          index_kept.delete(i);
+          index_group.delete(i);
+        end
+    end
+  endfunction
+
   // Transfers of the cycle and the sources' view of the kill
   function void observe(mau_in_t in, mau_out_t out);
+    mau_op taken;
     check_opnd_ready(in, out);
+    intake_now = null;
     if (in.instr_valid === 1'b1 && out.instr_ready === 1'b1 && !foreign_instr) begin
       mau_op op = instr_q.pop_front();
       instr_presenting = 1'b0;
       op.accepted = !(op.killed && op.kill_cycle == cycle);
       op.intake_cycle = cycle;
-      if (op.accepted) intake_order.push_back(op);
+      if (op.accepted) begin
+        intake_order.push_back(op);
+        intake_now = op;
+      end
     end
     if (in.opnd_valid === 1'b1 && out.opnd_ready === 1'b1 && !foreign_beat) begin
-      mau_op op = beat_op.pop_front();
+      taken = beat_op.pop_front();
       void'(beat_data.pop_front());
-      if (op.first_beat_taken < 0) op.first_beat_taken = cycle;
-      op.beats_left--;
+      if (taken.first_beat_taken < 0) taken.first_beat_taken = cycle;
+      taken.beats_left--;
       beat_presenting = 1'b0;
       beats++;
     end
+    track_buffers(taken);
+    if (taken != null) taken.beats_taken++;
 
     // Sources drop killed tags from the next cycle
     if (in.kill_valid === 1'b1) begin

@@ -102,4 +102,18 @@ module tb_mau;
   assign probe.slot_reuse = dut.u_xlate.use_slot && dut.u_xlate.hit;
   assign probe.slot_reuse_done = dut.u_xlate.done_r[dut.u_xlate.hit_id];
   assign probe.finish_clean = |dut.u_props.finish_done;
+
+  // Operand unit inputs
+  // The beat buffers show at no port either. The model rebuilds them from the operand unit's inputs
+  // as the interface document names them, and checks ready against them in a kill broadcast cycle.
+  assign probe.opnd_inputs = 1'b1;
+  assign probe.alloc = dut.alloc;
+  assign probe.alloc_rec = dut.alloc_rec;
+  assign probe.opnd_rec = dut.opnd_rec;
+  assign probe.idx_req_valid = dut.idx_req_valid;
+  assign probe.idx_req_elem = dut.idx_req_elem;
+  assign probe.walk_end = dut.walk_end;
+  assign probe.walk_end_rec = dut.walk_end_rec;
+  assign probe.rec_kill_now = dut.rec_kill_now;
+  assign probe.rec_stop_now = dut.rec_stop_now;
 endmodule
