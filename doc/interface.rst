@@ -2417,7 +2417,7 @@ Sizes
      - 32
      - Memory instructions whose operand reads are outstanding
    * - ``BEAT_DEPTH``
-     - 2
+     - 3
      - Operand beats buffered between the register read and the MAU
    * - ``KILL_DRAIN``
      - 4
@@ -2520,9 +2520,8 @@ Ports
 
 The notice inputs are driven from the VCU's outputs of the same names in the
 cycle in which the VCU drives them, as at the MAU. ``o_step_valid`` and
-``o_opnd_valid`` never depend on the ready inputs of the same cycle.
-``o_rf_read_valid`` can depend on ``i_opnd_ready``, because a beat that
-leaves frees its buffer entry for the data of a read made in the same cycle.
+``o_opnd_valid`` never depend on the ready inputs of the same cycle, and
+``o_rf_read_valid`` never depends on ``i_opnd_ready``.
 
 Dispatch
 ~~~~~~~~
@@ -2731,8 +2730,10 @@ expects every owed beat.
 cycle's read. The value goes into a beat buffer of ``BEAT_DEPTH`` entries and
 is presented from the next cycle, so a read in cycle t can reach
 ``o_opnd_valid`` in t + 2. A read is made only when a buffer entry is free for
-its data, so nothing is lost while ``i_opnd_ready`` is low. Beats leave in
-read order.
+its data at the start of the cycle, counting the read still in flight, so
+nothing is lost while ``i_opnd_ready`` is low. The third entry covers the beat
+that leaves in the same cycle, so that one beat a cycle flows without the read
+waiting on ``i_opnd_ready``. Beats leave in read order.
 
 Notices
 ~~~~~~~
