@@ -424,3 +424,75 @@ testbench (``tb_mau``) and run in ``make test``.
        unit waits for a killed record's beats, and beats of a stopped walk
        are taken and discarded.
      - ``mau_m7_kill_mid_beats``
+
+Lane issue block review
+-----------------------
+
+The plan of the lane issue and chaining scoreboard was read, with the
+requirements, the VCU and MAU plans and the VCU package, by a reviewer who had
+no part in it. Each finding below was shown with a concrete case and the plans
+were changed before the RTL was written. The tests run in the bench that
+joins the three blocks (``tb_sys``), where the FU models compute on register
+values and the final register file and memory are compared with a sequential
+model of the program, so a fault shows as wrong data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - ``vlseg3e8.v v8`` at m1 counted nf*EMUL = 3 registers and required a
+       base that is a multiple of 3, so the dispatch was flagged and dropped,
+       and the table hung on an instruction the VCU had accepted.
+       ``vlseg4e8.v v4`` at mf2 put fields 2 and 3 in the wrong registers, so
+       a following ``vadd.vv v10, v6, v7`` read v6 and v7 before the load
+       wrote them.
+     - High
+     - A segment has nf fields of G = max(EMUL, 1) registers, field f of
+       group g is base + f*G + g, the base is aligned to G, and dispatch
+       sends G. A malformed shape sets an error bit and is still sequenced.
+     - ``sys_review_i1`` (nf = 3, 5 and 7 and fractional EMUL, with
+       dependent readers of every field)
+   * - I2
+     - ``vnsrl.wi v1, v2, 0`` at e8 with vl = 8 took its lane mask from the
+       destination range (lane 0), but source elements 4 to 7 at EEW 16 lie
+       in lane 1, so destination elements 4 to 7 came out wrong. The same
+       held for ``vrgather.vi`` at e64 with vl = 1 and for ``vmseq`` at e8 m4
+       with vl = 72 (result bits 64 to 71 in lane 1).
+     - High
+     - The lane mask is the union over the destination, every per-step
+       source at its own EEW and the mask-result bits. Whole-group sources
+       and the permute unit use every lane.
+     - ``sys_review_i2`` (short-vl narrowing, widening, gather, slide,
+       compress and compare, checked on data with the FU models computing
+       only in the lanes a step names)
+   * - I3
+     - Eight stores waiting for release filled the MAU's records. The mask
+       beat of masked load L9 reached the MAU before L9 did, was taken as
+       unexpected and dropped, and L9's walk later waited for it forever, so
+       every younger grant stayed blocked.
+     - High
+     - The MAU keeps its operand ready low while no record owes a beat,
+       except for a beat of a tag killed in the current drain window, which
+       it takes and drops.
+     - ``sys_review_i3``, and in the MAU's own bench ``mau_i3_early_beats``,
+       ``mau_i3_killed_beat``, ``mau_i3_hold_early_beat`` and
+       ``mau_i3_kill_cycle_ready``
+   * - I4
+     - The VCU plan said that an interrupted point P is killed in the FUs
+       once its lower groups complete. Killing a store whose released pieces
+       below the stop still wait behind memory backpressure would make the
+       MAU drop them, so bytes below the resume point would never be written.
+       The released VCU kills only the entries younger than P, so the fault
+       was in the plan's wording.
+     - High (plan)
+     - P is never killed. Its work at or above S is dropped on the accept
+       notice, and it retires interrupted once its groups below S complete.
+     - ``sys_review_i4`` (an interrupt that stops an LMUL = 8 store with
+       released pieces queued behind memory backpressure; every byte below S
+       is checked in memory, and none at or above it is written)
