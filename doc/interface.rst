@@ -2599,12 +2599,14 @@ no operand runs past v31, every register offset above is below 8 before the
 modulo, and the group range below has at most 8 groups. A dispatch that is not
 well-formed is still taken and sequenced, because the VCU has already accepted
 it, and it sets ``IERR_SHAPE``. One that fails the last two conditions is
-malformed: its group range is cut to its first 8 groups, and it holds all
-eight offset registers of its ``DST_STEP`` destination in W, and of each
-per-step and whole-group source in R, until it is freed, so that a younger
-instruction can only wait longer behind it. An operand runs past v31 when its
-base plus its declared register count (``nf*G`` for a segment field) exceeds
-32. Index register offsets are taken modulo 8 as well.
+malformed. Its group range ends at group 7 at the latest, and it has no steps
+when its first group is above 7. It holds all eight offset registers of its
+``DST_STEP`` destination in W until it is freed, and all eight offset
+registers of each per-step and whole-group source in R until its last step is
+taken, so that a younger instruction can only wait longer behind it. An
+operand runs past v31 when its base plus its declared register count (``nf*G``
+for a segment field) exceeds 32. An index range of more than 8 registers also
+makes the shape malformed, and only its first 8 index registers are read.
 
 Steps
 ~~~~~
