@@ -2705,10 +2705,11 @@ older instruction, the oldest instruction with steps left is never held.
        instruction still have to read
      - In the cycle after its register read
 
-A completion report in cycle t removes its register from W from cycle t + 1.
-Registers of steps that are dropped by a stop leave W and R from the cycle
-after the stop. A killed or freed instruction has empty W and R from the
-cycle after the notice.
+A completion report in cycle t removes its register from W no earlier than
+cycle t + 1, and a step that waits for it follows within the figure under
+"Timing". Registers of steps that are dropped by a stop leave W and R no
+earlier than the cycle after the stop. A killed or freed instruction has
+empty W and R from the cycle after the notice.
 
 Operand reads
 ~~~~~~~~~~~~~
