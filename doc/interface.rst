@@ -2934,7 +2934,7 @@ register.
      - Meaning
    * - ``alloc_valid``, ``alloc_tag``, ``alloc_shape``, ``alloc_end``
      - intake
-     - table, board
+     - table, seq
      - Comb: the staged instruction joins entry ``alloc_tag`` at the end of
        this cycle, with its ``issue_shape_t`` and one past its last group
        (``first_group`` when it has no steps). Low when a kill of this cycle
@@ -2943,7 +2943,7 @@ register.
      - intake
      - board
      - Comb: W of the new entry, and the registers its operand reads will
-       read
+       read, written into the board with ``alloc_valid`` and ``alloc_tag``
    * - ``alloc_job_valid``, ``alloc_job``
      - intake
      - operand
@@ -2968,7 +2968,7 @@ register.
      - Comb: the entry is killed, freed or replaced in this cycle
    * - ``entry_free[N]``
      - table
-     - operand
+     - board, operand
      - Comb: the entry is freed by its retire record in this cycle
    * - ``entry_stop[N]``
      - table
@@ -2977,11 +2977,11 @@ register.
    * - ``drain_open``
      - table
      - board
-     - A kill broadcast arrived in this cycle or one of the previous
+     - Comb: a kill broadcast arrived in this cycle or one of the previous
        ``KILL_DRAIN - 1`` cycles
    * - ``form_valid[F]``, ``form_tag[F]``
      - seq
-     - table
+     - table, board
      - Comb: the sequencer loads the entry's next step into its issue
        register; the form position advances by one step
    * - ``take_valid[F]``, ``take_tag[F]``
