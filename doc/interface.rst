@@ -2605,9 +2605,9 @@ when its first group is above 7. It holds all eight offset registers of its
 registers of each per-step and whole-group source in R until its last step is
 taken, so that a younger instruction can only wait longer behind it. An
 operand runs past v31 when its base plus its declared register count (``nf*G``
-for a segment field) exceeds 32. An index range of more than 8 registers also
-makes the shape malformed. Only the first 8 index groups of its range are
-then read, and the index offset is taken modulo 8 like the other offsets, so
+for a segment field) exceeds 32. An index range that reaches index group 8
+or more, or spans more than 8 registers, also makes the shape malformed. Only
+the first 8 index groups of its range are then read, and the index offset is taken modulo 8 like the other offsets, so
 index group k is read from ``base + (k mod 8)``.
 
 Steps
