@@ -274,6 +274,104 @@ page map gives the instruction, with its cause and tval.
 logged instruction streams and fault points into the block, which must match
 the logged vstart, vl, fflags and vxsat.
 
+Lane issue block tests
+----------------------
+
+The lane issue and chaining scoreboard has a bench of its own, ``tb_issue``
+in ``dv/issue``. Its reference model was written from the "Lane issue and
+chaining scoreboard" chapter of the interface specification without the RTL,
+and computes every step's registers, element range and lane mask, and W and R
+of every instruction, from the text alone. A dispatch source draws random
+shapes over every operand use (per step at the same, half and double width,
+whole group, first step only, mask, indexed, a destination per step or at the
+end, segments with nf of 2 to 8 and fractional EMUL, LMUL 1/8 to 8, EEW 8 to
+64, vstart above 0 and at or above evl). A VCU model retires in order once
+every kept step has completed, sends the retire record a cycle later and
+dispatches into the retiring slot in the same cycle, kills a youngest suffix
+with its drain window, and sends trap, trim and interrupt stops at legal
+points. Five FU models take steps under random ready, complete them after
+random latency in any order and drop what the notices remove. A register file
+model answers the read port, and an MAU model takes beats under random ready.
+
+The scoreboard checks every cycle that each step of each surviving
+instruction is presented exactly once and in order, that each FU keeps
+program order, that no step is presented while a read-after-write,
+write-after-write or write-after-read hold exists against an older
+instruction, the step's fields and lane mask, the notice cutoffs, the order,
+registers and data of the operand reads and beats (a beat must carry the
+value its register held once every older writer had completed), the payload
+stability of both handshakes and the sticky error bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+     - What they show
+   * - Random traffic
+     - ``smoke``, ``random_mix``, ``random_memory``, ``random_latency``
+     - Every operand use with random FU ready, completion latency and
+       out-of-order completion, memory instructions with mask and index
+       reads
+   * - Notices
+     - ``random_kills``, ``kill_staged``, ``random_stops``,
+       ``stop_presented``, ``stop_at_vstart``, ``retire_redispatch``,
+       ``stray_notices``
+     - Kills of a suffix and of the staged dispatch, trap, trim and interrupt
+       stops, presented steps at a stop, stops at a vstart inside a group,
+       retire records with a dispatch into the retiring slot, and notices
+       that name nothing in the block
+   * - Holds
+     - ``hold_kinds``
+     - Every FU held on each hold kind, and released
+   * - Reset
+     - ``reset_midtraffic``, ``reset_first_cycle``
+     - Reset under traffic, nothing presented in reset, and a dispatch in the
+       first cycle after it
+   * - Errors
+     - ``err_cpl_free``, ``err_cpl_reg``, ``err_shape``, ``err_replace``,
+       ``err_job_overflow``, ``random_malformed``, ``malformed_hold``
+     - Each error bit, misaligned and overflowing register groups that are
+       still sequenced, and the registers a malformed shape holds
+   * - Figures
+     - ``fig_stream``, ``fig_dispatch``, ``fig_completion``, ``fig_war``,
+       ``fig_kill``, ``power_idle``
+     - One step per FU per cycle on all five FUs and one beat a cycle, the
+       three latency figures, the kill cutoff, and the flops enabled after 32
+       idle cycles
+
+The bench that joins the blocks, ``tb_sys``, runs the VCU, the MAU and the
+issue block together. FU models take their steps from the issue block, read
+a register file model in the cycle after they take a step, compute simple
+integer functions only in the lanes that the step names, write after the
+VCU's grant and report completion after the write. Loads take their data from
+the memory model, stores go through the MAU, and the issue block's operand
+beats go to the MAU. At the end the register file and the memory are compared
+with a sequential model of the same program, so a hazard shows as wrong
+data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+     - What they show
+   * - Programs
+     - ``sys_chain``, ``sys_widen_narrow``, ``sys_reduce``, ``sys_gather``,
+       ``sys_slide``, ``sys_compress``, ``sys_compare_short``,
+       ``sys_segment``, ``sys_indexed``
+     - Dependent chains across all five FUs, widening and narrowing,
+       reductions, gathers, slides, compress, compares at short vl, segment
+       loads and stores, and indexed accesses whose index comes from a
+       preceding arithmetic instruction
+   * - Stops and reset
+     - ``sys_stops``, ``sys_trap_at_vstart``, ``sys_reset_traffic``
+     - Traps, trims and interrupts in mid-chain, a trap at a resumed vstart,
+       and reset under traffic
+   * - Review findings
+     - ``sys_review_i1`` to ``sys_review_i4``
+     - The lane issue block review (``design_review.rst``)
+
 Coverage
 --------
 
