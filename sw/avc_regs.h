@@ -74,4 +74,12 @@
 #define AVC_MAU_ERR_MEM_HANDSHAKE 3u
 #define AVC_MAU_ERR_WIDTH         4u
 
+/* Lane issue and chaining scoreboard error status bit positions */
+#define AVC_ISSUE_ERR_CPL_FREE     0u
+#define AVC_ISSUE_ERR_CPL_REG      1u
+#define AVC_ISSUE_ERR_SHAPE        2u
+#define AVC_ISSUE_ERR_REPLACE      3u
+#define AVC_ISSUE_ERR_JOB_OVERFLOW 4u
+#define AVC_ISSUE_ERR_WIDTH        5u
+
 #endif /* AVC_REGS_H */
