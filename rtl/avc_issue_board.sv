@@ -456,11 +456,17 @@ module avc_issue_board
     logic valid_r;
     logic alloc_r;
     logic stopped_r;
+    reg_mask_t write_r;
+    reg_mask_t step_r;
+    reg_mask_t opnd_r;
 
     always_ff @(posedge i_clk) begin
       end_r   <= i_entry_end[d];
       valid_r <= i_entry_valid[d];
       alloc_r <= alloc_onehot[d];
+      write_r <= w_r[d];
+      step_r  <= step_read_r[d];
+      opnd_r  <= opnd_read_r[d];
       if (alloc_onehot[d]) stopped_r <= 1'b0;
       else if (i_entry_valid[d] && valid_r && i_entry_end[d] != end_r) stopped_r <= 1'b1;
     end
@@ -482,6 +488,11 @@ module avc_issue_board
     a_step_read_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         settled && !stopped_r |-> step_read_r[d] == read_exact);
+
+    a_sets_never_grow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        same_entry |-> (w_r[d] & ~write_r) == '0 && (step_read_r[d] & ~step_r) == '0
+        && (opnd_read_r[d] & ~opnd_r) == '0);
 
     a_write_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
