@@ -351,16 +351,20 @@ module avc_issue_board
   end
 
   // Hold the operand read
-  logic [NUM_ENTRIES-1:0] read_writers;
+  // The union is formed before the register is selected, because the register comes from an
+  // add in the operand unit and arrives later than the tag.
+  reg_mask_t read_cand_union;
 
   always_comb begin
+    logic [NUM_ENTRIES-1:0] older;
+    older = i_entry_older[i_read_cand_tag];
+    read_cand_union = '0;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
-      read_writers[d] = w_r[d][i_read_cand_reg];
+      if (older[d]) read_cand_union |= w_r[d];
     end
   end
 
-  assign o_read_hold = i_read_cand_valid && i_read_cand_live
-      && (i_entry_older[i_read_cand_tag] & read_writers) != '0;
+  assign o_read_hold = i_read_cand_valid && i_read_cand_live && read_cand_union[i_read_cand_reg];
 
   // Register the error pulses
   always_ff @(posedge i_clk) begin
