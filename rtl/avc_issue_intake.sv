@@ -41,15 +41,13 @@ module avc_issue_intake
   // notices
   typedef struct packed {
     logic malformed;
-    logic well_formed;
     logic [GROUP_W-1:0] first_group;
     group_end_t end_group;
     logic owes_beats;
     logic indexed;
     vreg_t index_base;
     logic [GROUP_W-1:0] index_first;
-    logic [GROUP_W-1:0] index_last;
-    reg_mask_t opnd_regs;
+    logic [GROUP_W-1:0] index_count_m1;
   } decode_t;
 
   localparam int STAGE_BITS = $bits(issue_disp_t) + $bits(decode_t);
@@ -62,7 +60,6 @@ module avc_issue_intake
   wide_t last_wide;
   wide_t span;
   logic range_bad;
-  logic group_past;
   logic [GROUP_W-1:0] first_group;
   group_end_t end_group;
 
@@ -72,7 +69,6 @@ module avc_issue_intake
   assign last_wide = has_steps ? (wide_t'(i_disp.evl) - wide_t'(1)) >> shift : '0;
   assign span = last_wide - first_wide;
   assign range_bad = span >= wide_t'(MAX_GROUPS);
-  assign group_past = last_wide >= wide_t'(MAX_GROUPS);
   assign first_group = GROUP_W'(first_wide);
 
   always_comb begin
@@ -136,77 +132,82 @@ module avc_issue_intake
     return (base & vreg_t'((1 << count) - 1)) != '0;
   endfunction
 
-  wide_t dst_top;
-  wide_t src_top[NUM_SRCS];
-  logic [NUM_SRCS:0] misaligned;
-  logic [NUM_SRCS:0] past_last_reg;
-  logic [NUM_SRCS:0] offset_bad;
-  logic malformed;
-  logic well_formed;
+  // Each check takes the whole dispatch and reads only its lengths and operand shapes.
+  /* verilator lint_off UNUSEDSIGNAL */
 
-  always_comb begin
-    case (i_disp.dst.kind)
-      DST_STEP: dst_top = top_offset(SRC_STEP, i_disp.dst.count, i_disp.nf_m1, last_wide, '0);
-      default:  dst_top = '0;
-    endcase
-    misaligned[NUM_SRCS] = i_disp.dst.kind != DST_NONE &&
-        base_misaligned(i_disp.dst.base, i_disp.dst.count);
-    past_last_reg[NUM_SRCS] = has_steps && wide_t'(i_disp.dst.base) + dst_top >= wide_t'(NUM_REGS);
-    offset_bad[NUM_SRCS] = has_steps && dst_top >= wide_t'(GROUP_REGS);
-
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      src_top[s] = top_offset(i_disp.src[s].kind, i_disp.src[s].count, i_disp.nf_m1, last_wide,
-                              index_last_wide);
-      misaligned[s] = i_disp.src[s].kind != SRC_NONE &&
-          base_misaligned(i_disp.src[s].base, i_disp.src[s].count);
-      past_last_reg[s] = has_steps && wide_t'(i_disp.src[s].base) + src_top[s] >= wide_t'(NUM_REGS);
-      offset_bad[s] = has_steps && i_disp.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
-          && src_top[s] >= wide_t'(GROUP_REGS);
-    end
-  end
-
+  // Find a malformed shape
   // A range that reaches past the eighth group cannot name its groups on the step port, so it
-  // is sequenced as malformed even when no operand offset shows it.
-  assign malformed = has_steps && (range_bad || group_past || offset_bad != '0);
-  assign well_formed = !malformed && misaligned == '0 && past_last_reg == '0
-      && !(indexed && index_span >= wide_t'(GROUP_REGS));
+  // is malformed even when no operand offset shows it.
+  function automatic logic shape_malformed(issue_disp_t disp);
+    logic  steps;
+    wide_t first;
+    wide_t last;
+    wide_t top;
+    logic  offset_bad;
+    steps = VL_W'(disp.vstart) < disp.evl;
+    first = wide_t'(disp.vstart) >> group_shift(disp.eew);
+    last = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.eew);
+    top = (disp.dst.kind == DST_STEP) ? top_offset(SRC_STEP, disp.dst.count, disp.nf_m1, last, '0) :
+        '0;
+    offset_bad = top >= wide_t'(GROUP_REGS);
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      top = top_offset(disp.src[s].kind, disp.src[s].count, disp.nf_m1, last, '0);
+      offset_bad |= disp.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
+          && top >= wide_t'(GROUP_REGS);
+    end
+    return steps && (last - first >= wide_t'(MAX_GROUPS) || last >= wide_t'(MAX_GROUPS)
+        || offset_bad);
+  endfunction
+
+  // Find a base that is not aligned, an operand past v31 or more than eight index registers
+  function automatic logic shape_misplaced(issue_disp_t disp);
+    logic  steps;
+    wide_t last;
+    wide_t first_index;
+    wide_t last_index;
+    wide_t top;
+    logic  misplaced;
+    steps = VL_W'(disp.vstart) < disp.evl;
+    last = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.eew);
+    top = (disp.dst.kind == DST_STEP) ? top_offset(SRC_STEP, disp.dst.count, disp.nf_m1, last, '0) :
+        '0;
+    misplaced = disp.dst.kind != DST_NONE && base_misaligned(disp.dst.base, disp.dst.count);
+    misplaced |= steps && wide_t'(disp.dst.base) + top >= wide_t'(NUM_REGS);
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      first_index = wide_t'(disp.vstart) >> group_shift(disp.src[s].eew);
+      last_index = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.src[s].eew);
+      top = top_offset(disp.src[s].kind, disp.src[s].count, disp.nf_m1, last, last_index);
+      misplaced |= disp.src[s].kind != SRC_NONE && base_misaligned(
+          disp.src[s].base, disp.src[s].count
+      );
+      misplaced |= steps && disp.src[s].kind != SRC_NONE
+          && wide_t'(disp.src[s].base) + top >= wide_t'(NUM_REGS);
+      misplaced |= steps && disp.src[s].kind == SRC_INDEX
+          && last_index - first_index >= wide_t'(GROUP_REGS);
+    end
+    return misplaced;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Describe the operand reads
   logic owes_beats;
-  logic [GROUP_REGS-1:0] index_pattern;
-  reg_mask_t opnd_regs;
 
   assign owes_beats = (i_disp.fu == FU_LOAD || i_disp.fu == FU_STORE) && has_steps
       && (i_disp.masked || indexed);
-
-  always_comb begin
-    for (int k = 0; k < GROUP_REGS; k++) begin
-      index_pattern[k] = indexed && (GROUP_W'(k) - index_first) <= index_count_m1;
-    end
-  end
-
-  always_comb begin
-    opnd_regs = '0;
-    if (owes_beats) begin
-      opnd_regs = place_regs(index_pattern, index_base);
-      opnd_regs[0] = opnd_regs[0] || i_disp.masked;
-    end
-  end
 
   // Gather the decode
   decode_t decode;
 
   always_comb begin
-    decode.malformed = malformed;
-    decode.well_formed = well_formed;
+    decode.malformed = shape_malformed(i_disp);
     decode.first_group = first_group;
     decode.end_group = end_group;
     decode.owes_beats = owes_beats;
     decode.indexed = indexed;
     decode.index_base = index_base;
     decode.index_first = index_first;
-    decode.index_last = index_first + index_count_m1;
-    decode.opnd_regs = opnd_regs;
+    decode.index_count_m1 = index_count_m1;
   end
 
   // Hold the dispatch and its decode for one cycle
@@ -279,8 +280,25 @@ module avc_issue_intake
   // cycle later, when the scoreboard cuts W to the entry's lowered end. A larger W can only
   // hold a younger step back.
   assign o_alloc_write_regs = range_write_regs(o_alloc_shape, decode_r.end_group);
-  assign o_alloc_opnd_regs = decode_r.opnd_regs;
   assign o_alloc_job_valid = o_alloc_valid && decode_r.owes_beats;
+
+  // Name the registers that the operand reads will read
+  logic [GROUP_REGS-1:0] index_pattern;
+
+  always_comb begin
+    for (int k = 0; k < GROUP_REGS; k++) begin
+      index_pattern[k] = decode_r.indexed
+          && (GROUP_W'(k) - decode_r.index_first) <= decode_r.index_count_m1;
+    end
+  end
+
+  always_comb begin
+    o_alloc_opnd_regs = '0;
+    if (decode_r.owes_beats) begin
+      o_alloc_opnd_regs = place_regs(index_pattern, decode_r.index_base);
+      o_alloc_opnd_regs[0] = o_alloc_opnd_regs[0] || stage_r.masked;
+    end
+  end
 
   always_comb begin
     o_alloc_job = '0;
@@ -289,13 +307,18 @@ module avc_issue_intake
     o_alloc_job.indexed = decode_r.indexed;
     o_alloc_job.index_base = decode_r.index_base;
     o_alloc_job.index_first = decode_r.index_first;
-    o_alloc_job.index_last = decode_r.index_last;
+    o_alloc_job.index_last = decode_r.index_first + decode_r.index_count_m1;
   end
 
   // Flag a shape that is not well-formed
+  // The placement checks only set the error bit, so they are made in the stage cycle.
+  logic well_formed;
+
+  assign well_formed = !decode_r.malformed && !shape_misplaced(stage_r);
+
   always_comb begin
     o_error = '0;
-    o_error[IERR_SHAPE] = o_alloc_valid && !decode_r.well_formed;
+    o_error[IERR_SHAPE] = o_alloc_valid && !well_formed;
   end
 
   // Count the flops clocked in this cycle
@@ -313,7 +336,7 @@ module avc_issue_intake
   // Assertions
 `ifndef SYNTHESIS
   a_dispatch_well_formed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> decode_r.well_formed);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> well_formed);
 
   a_end_within_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
