@@ -53,7 +53,6 @@ module avc_issue_seq
 
   localparam int SHAPE_W = $bits(issue_shape_t);
   localparam int POS_W = $bits(step_pos_t);
-  localparam int STOP_W = $bits(stop_t);
 
   // Find the entries of this FU with steps left
   logic [NUM_ENTRIES-1:0] pending;
@@ -149,35 +148,28 @@ module avc_issue_seq
 
   assign head_valid = head_r != '0;
 
-  // Select the head's shape, position and notices
+  // Select the head's shape and position
   logic [SHAPE_W-1:0] shape_bits;
   logic [POS_W-1:0] pos_bits;
   logic [GROUP_END_W-1:0] end_bits;
-  logic [STOP_W-1:0] stop_bits;
   issue_shape_t shape;
   step_pos_t pos;
   group_end_t end_group;
-  stop_t stop;
-  logic head_cut;
 
   always_comb begin
     shape_bits = '0;
     pos_bits   = '0;
     end_bits   = '0;
-    stop_bits  = '0;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
       shape_bits |= {SHAPE_W{head_r[d]}} & i_entry_shape[d];
       pos_bits |= {POS_W{head_r[d]}} & i_entry_form[d];
       end_bits |= {GROUP_END_W{head_r[d]}} & i_entry_end[d];
-      stop_bits |= {STOP_W{head_r[d]}} & i_entry_stop[d];
     end
   end
 
   assign shape = shape_bits;
   assign pos = pos_bits;
   assign end_group = end_bits;
-  assign stop = stop_bits;
-  assign head_cut = (i_entry_cut & head_r) != '0;
 
   // Form the candidate step
   logic [GROUP_W-1:0] group;
@@ -220,21 +212,20 @@ module avc_issue_seq
 
   // Decide the take, the drop and the load
   // A step that is dropped frees the issue register in its cycle, like a taken one. The
-  // candidate of a head that is cut or stopped at or below its first element is not loaded.
+  // candidate of a head that is cut or stopped at or below its first element is not loaded,
+  // which is what the head's bit of stays tells.
   logic valid_r;
   issue_step_t step_r;
   logic take;
   logic drop;
   logic room;
-  logic head_stopped;
 
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
   assign drop = valid_r && (i_entry_cut[step_r.tag] || (i_entry_stop[step_r.tag].valid
       && i_entry_stop[step_r.tag].elem <= VL_W'(step_r.elem_lo)));
   assign room = !valid_r || take || drop;
-  assign head_stopped = stop.valid && stop.elem <= VL_W'(cand.elem_lo);
-  assign load = i_rst_n && room && head_valid && !i_cand_hold && !head_cut && !head_stopped;
+  assign load = i_rst_n && room && (stays & head_r) != '0 && !i_cand_hold;
 
   assign o_form_valid = load;
   assign o_form_tag = head_tag;
