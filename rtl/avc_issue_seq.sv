@@ -86,6 +86,7 @@ module avc_issue_seq
     return onehot;
   endfunction
 
+  // Find the entries that keep steps after this cycle
   // A stop lowers the end group below a position exactly when the position's first element is at
   // or above the stop.
   always_comb begin
@@ -211,9 +212,9 @@ module avc_issue_seq
   assign o_cand_write = cand.write_regs;
 
   // Decide the take, the drop and the load
-  // A step that is dropped frees the issue register in its cycle, like a taken one. The
-  // candidate of a head that is cut or stopped at or below its first element is not loaded,
-  // which is what the head's bit of stays tells.
+  // A step that is dropped frees the issue register in its cycle, like a taken one. The head's
+  // bit of stays is low when the head is cut or stopped at or below its candidate, which is then
+  // not loaded.
   logic valid_r;
   issue_step_t step_r;
   logic take;
