@@ -198,7 +198,7 @@ module avc_issue_seq
       case (shape.src[s].kind)
         SRC_STEP:   cand.src_reg[s] += vreg_t'(step_offset(shape.src[s].count, group, pos.field));
         SRC_HALF:   cand.src_reg[s] += vreg_t'(group) >> 1;
-        SRC_DOUBLE: cand.src_reg[s] += vreg_t'(GROUP_W'(2 * int'(group)));
+        SRC_DOUBLE: cand.src_reg[s] += vreg_t'({group[GROUP_W-2:0], 1'b0});
         default:    cand.src_reg[s] = shape.src[s].base;
       endcase
     end
