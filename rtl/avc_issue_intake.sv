@@ -37,8 +37,8 @@ module avc_issue_intake
 
   typedef logic [WIDE_W-1:0] wide_t;
 
-  // Decoded shape, worked out in the dispatch cycle so that the stage cycle only applies the
-  // notices
+  // Hold the decoded shape
+  // It is worked out in the dispatch cycle, so the stage cycle only applies the notices.
   typedef struct packed {
     logic malformed;
     logic [GROUP_W-1:0] first_group;
