@@ -1681,6 +1681,12 @@ reset, and otherwise follows the owing records:
   cycle's broadcast or earlier in the current drain window. Any other beat
   waits until a record owes a beat.
 
+Which records owe a beat is decided on the state at the start of the cycle.
+In the broadcast cycle that kills the oldest owing record, ``o_opnd_ready``
+therefore still follows that record's buffer, and a beat taken then carries a
+killed tag and is dropped silently. This keeps the kill broadcast off the
+path to ``o_opnd_ready``.
+
 Each beat that is taken is classified, in this order:
 
 .. list-table::
@@ -1701,8 +1707,9 @@ Each beat that is taken is classified, in this order:
 The oldest owing record is matched first, because a trapped instruction that
 has retired can still owe beats while its tag belongs to a new instruction.
 Index elements are zero-extended to 64 bits at every index EEW. A killed
-record owes nothing from its broadcast cycle on, so no part of the block ever
-waits for the beats of a killed instruction.
+record keeps no beat from its broadcast cycle on and owes nothing from the
+next cycle, so no part of the block ever waits for the beats of a killed
+instruction.
 
 TLB port
 ~~~~~~~~
@@ -2410,7 +2417,7 @@ Sizes
      - 32
      - Memory instructions whose operand reads are outstanding
    * - ``BEAT_DEPTH``
-     - 2
+     - 3
      - Operand beats buffered between the register read and the MAU
    * - ``KILL_DRAIN``
      - 4
@@ -2592,9 +2599,12 @@ no operand runs past v31, every register offset above is below 8 before the
 modulo, and the group range below has at most 8 groups. A dispatch that is not
 well-formed is still taken and sequenced, because the VCU has already accepted
 it, and it sets ``IERR_SHAPE``. One that fails the last two conditions is
-malformed: its group range is cut to 8 groups, and it holds all eight offset
-registers of each operand in W and R until it is freed, so that a younger
-instruction can only wait longer behind it.
+malformed: its group range is cut to its first 8 groups, and it holds all
+eight offset registers of its ``DST_STEP`` destination in W, and of each
+per-step and whole-group source in R, until it is freed, so that a younger
+instruction can only wait longer behind it. An operand runs past v31 when its
+base plus its declared register count (``nf*G`` for a segment field) exceeds
+32. Index register offsets are taken modulo 8 as well.
 
 Steps
 ~~~~~
@@ -2720,8 +2730,10 @@ expects every owed beat.
 cycle's read. The value goes into a beat buffer of ``BEAT_DEPTH`` entries and
 is presented from the next cycle, so a read in cycle t can reach
 ``o_opnd_valid`` in t + 2. A read is made only when a buffer entry is free for
-its data, so nothing is lost while ``i_opnd_ready`` is low. Beats leave in
-read order.
+its data at the start of the cycle, counting the read still in flight, so
+nothing is lost while ``i_opnd_ready`` is low. The third entry covers the beat
+that leaves in the same cycle, so that one beat a cycle flows without the read
+waiting on ``i_opnd_ready``. Beats leave in read order.
 
 Notices
 ~~~~~~~
@@ -2751,11 +2763,20 @@ The block applies the VCU's notices in the cycle they arrive.
      - Freed. Any step of it still presented is withdrawn from the next
        cycle.
 
-A stop at element S drops every step whose ``elem_lo`` is at or above S,
-including one that is presented: from the next cycle no such step is
-presented. Steps below S still issue, because their groups must complete
-before the instruction retires. A stop at or below vstart drops every step.
-Stops do not change operand reads. An FU or the MAU drops what it takes for a
+A notice that names no instruction in the block is ignored, and so is a stop
+that names the instruction in the dispatch stage. The VCU never sends one,
+because it decides a stop only for an instruction that it dispatched at least
+two cycles before.
+
+A stop at element S drops every step whose group starts at or above S (g*E
+at or above S, for every field of a segment), including one that is
+presented: from the next cycle no such step is presented. This is the VCU's
+rule for the groups that a stopped instruction still owes (see "Stop point"),
+so the steps of the groups below S still issue, because those groups must
+complete before the instruction retires. A group whose first element g*E is
+below S keeps its step even when vstart or S lies inside it, and the FU then
+writes only the elements below ``o_wr_elem_limit``, which can be none. A stop
+at 0 drops every step. Stops do not change operand reads. An FU or the MAU drops what it takes for a
 killed tag in the broadcast cycle itself, and an FU drops a taken step at or
 above a stop.
 
@@ -2775,8 +2796,9 @@ continue in program order.
 Errors
 ~~~~~~
 
-Every error sets a sticky bit in ``o_err_status`` and fires an assertion, and
-none of them changes another instruction.
+Every error sets a sticky bit in ``o_err_status`` within 3 cycles of the
+input that causes it and fires an assertion, and none of them changes another
+instruction.
 
 .. list-table::
    :header-rows: 1
@@ -2863,9 +2885,9 @@ Requests that meet
    * - Completion report and kill broadcast for one tag in one cycle
      - The kill wins. The report is ignored without an error.
    * - Stop and a presented step of the same instruction in one cycle
-     - A step below the stop stays presented. A step at or above it can be
-       taken in that cycle, and the FU drops it. From the next cycle it is
-       withdrawn.
+     - A step whose group starts below the stop stays presented. Any other
+       step can be taken in that cycle, and the FU drops it. From the next
+       cycle it is withdrawn.
    * - Stop and kill of one instruction in one cycle
      - The kill wins.
    * - Trap or trim event and interrupt accept for one instruction in one
@@ -2907,7 +2929,7 @@ register.
      - Meaning
    * - ``alloc_valid``, ``alloc_tag``, ``alloc_shape``, ``alloc_end``
      - intake
-     - table, board, operand
+     - table, board
      - Comb: the staged instruction joins entry ``alloc_tag`` at the end of
        this cycle, with its ``issue_shape_t`` and one past its last group
        (``first_group`` when it has no steps). Low when a kill of this cycle
@@ -2984,7 +3006,8 @@ register.
      - operand
      - board
      - Comb: a read of a live entry is made; its register leaves the entry's
-       operand R from the next cycle
+       operand R from the next cycle. Low for the v0 read of a job whose index
+       registers include v0, and for a job whose entry is cut in this cycle.
    * - error pulses
      - intake, table, board, operand
      - top
