@@ -351,16 +351,20 @@ module avc_issue_board
   end
 
   // Hold the operand read
-  logic [NUM_ENTRIES-1:0] read_writers;
+  // The union is formed before the register is selected, because the register comes from an
+  // add in the operand unit and arrives later than the tag.
+  reg_mask_t read_cand_union;
 
   always_comb begin
+    logic [NUM_ENTRIES-1:0] older;
+    older = i_entry_older[i_read_cand_tag];
+    read_cand_union = '0;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
-      read_writers[d] = w_r[d][i_read_cand_reg];
+      if (older[d]) read_cand_union |= w_r[d];
     end
   end
 
-  assign o_read_hold = i_read_cand_valid && i_read_cand_live
-      && (i_entry_older[i_read_cand_tag] & read_writers) != '0;
+  assign o_read_hold = i_read_cand_valid && i_read_cand_live && read_cand_union[i_read_cand_reg];
 
   // Register the error pulses
   always_ff @(posedge i_clk) begin
@@ -456,11 +460,17 @@ module avc_issue_board
     logic valid_r;
     logic alloc_r;
     logic stopped_r;
+    reg_mask_t write_r;
+    reg_mask_t step_r;
+    reg_mask_t opnd_r;
 
     always_ff @(posedge i_clk) begin
       end_r   <= i_entry_end[d];
       valid_r <= i_entry_valid[d];
       alloc_r <= alloc_onehot[d];
+      write_r <= w_r[d];
+      step_r  <= step_read_r[d];
+      opnd_r  <= opnd_read_r[d];
       if (alloc_onehot[d]) stopped_r <= 1'b0;
       else if (i_entry_valid[d] && valid_r && i_entry_end[d] != end_r) stopped_r <= 1'b1;
     end
@@ -482,6 +492,11 @@ module avc_issue_board
     a_step_read_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         settled && !stopped_r |-> step_read_r[d] == read_exact);
+
+    a_sets_never_grow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        same_entry |-> (w_r[d] & ~write_r) == '0 && (step_read_r[d] & ~step_r) == '0
+        && (opnd_read_r[d] & ~opnd_r) == '0);
 
     a_write_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
