@@ -52,6 +52,7 @@ class issue_env;
       coverage = new();
       process::self().set_randstate(state);
     end
+    refm.coverage = coverage;
     trace = $test$plusargs("TRACE");
     test.configure(this);
     apply_knobs();
@@ -148,7 +149,7 @@ class issue_env;
 
     // Random stream keeps a few instructions queued
     while (knobs.random_traffic && source_left() && vcu.queue.size() < 4) begin
-      issue_instr instr = source.make_random();
+      issue_instr instr = knobs.odd_pct > 0 && chance(knobs.odd_pct) ? source.make_odd() : source.make_random();
       vcu.add(instr);
       vcu.generated++;
     end
@@ -190,11 +191,17 @@ class issue_env;
       // Check the ports, then apply the cycle
       refm.check(in, out);
       refm.update(in, out, writes);
-      for (int f = 0; f < NUM_FUS; f++)
-        if (refm.cand[f] != null && in.step_ready[f] === 1'b1) begin
-          fus[f].take(refm.cand[f], refm.cand[f].accept - 1, cycle);
-          activity = 1'b1;
-        end
+      begin
+        int takes = 0;
+        for (int f = 0; f < NUM_FUS; f++)
+          if (refm.cand[f] != null && in.step_ready[f] === 1'b1) begin
+            fus[f].take(refm.cand[f], refm.cand[f].accept - 1, cycle);
+            coverage.step_taken(refm.cand[f]);
+            activity = 1'b1;
+            takes++;
+          end
+        if (takes == NUM_FUS) coverage.event_cg.sample(issue_coverage::EVENT_ALL_FIVE);
+      end
       if (refm.read_job != null) begin
         read_data_due = 1'b1;
         read_data = refm.beats[refm.beats.size() - 1].data;
@@ -229,25 +236,30 @@ class issue_env;
     ->cycle_done;
   endfunction
 
+  static function string err_name(int b);
+    issue_err_bit_e bit_index = issue_err_bit_e'(b);
+    return bit_index.name();
+  endfunction
+
   // Error bits only where the traffic calls for them, each within 3 cycles
   function void check_errors(issue_out_t out);
-    logic [ISSUE_ERR_W-1:0] unexpected = out.err_status & ~refm.expected_errors;
+    logic [ISSUE_ERR_W-1:0] unexpected = out.err_status & ~(refm.expected_errors | refm.allowed_errors);
     if ((unexpected & ~seen_errors) != '0) begin
       for (int b = 0; b < ISSUE_ERR_W; b++)
         if (unexpected[b] && !seen_errors[b])
-          sb.fail($sformatf("error bit %s set, which nothing in the traffic calls for", issue_err_bit_e'(b)));
+          sb.fail($sformatf("error bit %s set, which nothing in the traffic calls for", err_name(b)));
     end
     for (int b = 0; b < ISSUE_ERR_W; b++) begin
       if (out.err_status[b] === 1'b1 && !seen_errors[b]) begin
         coverage.error_cg.sample(issue_err_bit_e'(b));
-        $display("cycle %0d: error bit %s set", cycle, issue_err_bit_e'(b));
+        $display("cycle %0d: error bit %s set", cycle, err_name(b));
       end
       if (seen_errors[b] && out.err_status[b] !== 1'b1)
-        sb.fail($sformatf("sticky error bit %s fell without a reset", issue_err_bit_e'(b)));
+        sb.fail($sformatf("sticky error bit %s fell without a reset", err_name(b)));
       if (refm.expected_errors[b] && out.err_status[b] !== 1'b1 && !late_errors[b]
           && cycle > refm.expected_cycle[b] + 3) begin
         late_errors[b] = 1'b1;
-        sb.fail($sformatf("error bit %s not set by 3 cycles after cycle %0d", issue_err_bit_e'(b),
+        sb.fail($sformatf("error bit %s not set by 3 cycles after cycle %0d", err_name(b),
                           refm.expected_cycle[b]));
       end
     end
@@ -266,7 +278,7 @@ class issue_env;
     if (in.irq_accept_valid)
       coverage.notice_cg.sample(in.irq_accept.idle ? issue_coverage::NOTICE_IRQ_IDLE :
                                 in.irq_accept.after ? issue_coverage::NOTICE_IRQ_AFTER :
-                                vcu.irq_head > 0 && in.irq_accept.vstart == '0 ? issue_coverage::NOTICE_IRQ_HEAD :
+                                vcu.irq_this_cycle && vcu.irq_kind == STOP_IRQ_HEAD ? issue_coverage::NOTICE_IRQ_HEAD :
                                 issue_coverage::NOTICE_IRQ_STOP);
     if (in.ret_valid) begin
       coverage.notice_cg.sample(issue_coverage::NOTICE_RETIRE);
@@ -281,9 +293,9 @@ class issue_env;
       bit war;
       if (instr == null || instr.accept >= instr.end_step) continue;
       void'(refm.holds(instr, instr.accept, raw, waw, war));
-      if (raw) coverage.hold_cg.sample(issue_coverage::HOLD_RAW, op_class_e'(f));
-      if (waw) coverage.hold_cg.sample(issue_coverage::HOLD_WAW, op_class_e'(f));
-      if (war) coverage.hold_cg.sample(issue_coverage::HOLD_WAR, op_class_e'(f));
+      if (raw) coverage.held(issue_coverage::HOLD_RAW, f);
+      if (waw) coverage.held(issue_coverage::HOLD_WAW, f);
+      if (war) coverage.held(issue_coverage::HOLD_WAR, f);
     end
   endfunction
 
@@ -323,7 +335,7 @@ class issue_env;
           sb.fail($sformatf("beat of v%0d for %s never sent", refm.beats[i].reg_num, refm.beats[i].instr.name()));
       for (int b = 0; b < ISSUE_ERR_W; b++)
         if (refm.expected_errors[b] && !seen_errors[b])
-          sb.fail($sformatf("error bit %s never set", issue_err_bit_e'(b)));
+          sb.fail($sformatf("error bit %s never set", err_name(b)));
       test.final_check(this);
     end
     $display("stats: dispatched %0d, retired %0d, same-cycle redispatches %0d, kills %0d of %0d instructions (%0d staged), traps %0d, trims %0d, interrupts stop %0d after %0d head %0d idle %0d, stop and kill in one cycle %0d, replaces %0d, resets %0d",

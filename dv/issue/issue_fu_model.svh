@@ -60,10 +60,12 @@ class issue_fu_model;
     return chance(knobs.fu_ready_pct_of[fu]);
   endfunction
 
-  // The FU takes a step; it drops one of a killed tag or at or above a stop
+  // The FU takes a step; it drops one of a killed tag or of a group that starts at or above a stop.
+  // A kept group is completed even when the stop leaves it no element to write.
   function void take(issue_instr instr, int index, int t);
     takes++;
-    if (instr.vcu_kill_cycle <= t || instr.forgotten || instr.dead(t + 1) || instr.steps[index].elem_lo >= instr.vcu_stop) begin
+    if (instr.vcu_kill_cycle <= t || instr.forgotten || instr.dead(t + 1)
+        || instr.group_start(index) >= instr.vcu_stop) begin
       drops++;
       return;
     end
@@ -115,7 +117,7 @@ class issue_fu_model;
   function void notice_stop(issue_instr instr);
     for (int i = pending.size() - 1; i >= 0; i--)
       if (pending[i].instr == instr && !pending[i].phantom && !pending[i].end_report
-          && instr.steps[pending[i].index].elem_lo >= instr.vcu_stop)
+          && instr.group_start(pending[i].index) >= instr.vcu_stop)
         pending.delete(i);
   endfunction
 

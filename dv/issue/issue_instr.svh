@@ -141,9 +141,9 @@ class issue_instr;
     return vreg_t'((base + (offset % GROUP_REGS)) % NUM_REGS);
   endfunction
 
-  // Highest register an operand touches before the modulo
-  function int top_reg(int base, int offset);
-    return base + offset;
+  // Registers an operand declares: nf*G for a field of a segment, else G
+  function int declared_regs(int count, bit per_step);
+    return per_step && nf > 1 ? nf << count : 1 << count;
   endfunction
 
   // Work out the steps, reads and error class of the shape
@@ -164,41 +164,29 @@ class issue_instr;
       groups = last_group - first_group + 1;
     end
 
-    // Alignment of every operand to its own group
-    if (dst.kind != DST_NONE && (int'(dst.base) % (1 << dst.count)) != 0) aligned = 0;
+    // Alignment and extent of every operand
+    if (dst.kind != DST_NONE) begin
+      if ((int'(dst.base) % (1 << dst.count)) != 0) aligned = 0;
+      if (int'(dst.base) + declared_regs(dst.count, dst.kind == DST_STEP) > NUM_REGS) runs_past = 1;
+    end
     for (int s = 0; s < NUM_SRCS; s++)
-      if (src[s].kind != SRC_NONE && (int'(src[s].base) % (1 << src[s].count)) != 0) aligned = 0;
+      if (src[s].kind != SRC_NONE) begin
+        if ((int'(src[s].base) % (1 << src[s].count)) != 0) aligned = 0;
+        if (int'(src[s].base) + declared_regs(src[s].count, src[s].kind == SRC_STEP) > NUM_REGS) runs_past = 1;
+      end
 
-    // Offsets and the top register touched by each step
+    // Register offsets of every step before the modulo
     for (int g = first_group; g < first_group + groups; g++)
       for (int f = 0; f < nf; f++) begin
-        int offset;
-        if (dst.kind == DST_STEP) begin
-          offset = (f << dst.count) + g;
-          if (offset >= GROUP_REGS) offsets_ok = 0;
-          if (top_reg(dst.base, offset) > NUM_REGS - 1) runs_past = 1;
-        end
+        if (dst.kind == DST_STEP && (f << dst.count) + g >= GROUP_REGS) offsets_ok = 0;
         for (int s = 0; s < NUM_SRCS; s++)
           case (src[s].kind)
-            SRC_STEP: begin
-              offset = (f << src[s].count) + g;
-              if (offset >= GROUP_REGS) offsets_ok = 0;
-              if (top_reg(src[s].base, offset) > NUM_REGS - 1) runs_past = 1;
-            end
-            SRC_HALF: begin
-              if ((g >> 1) >= GROUP_REGS) offsets_ok = 0;
-              if (top_reg(src[s].base, g >> 1) > NUM_REGS - 1) runs_past = 1;
-            end
-            SRC_DOUBLE: begin
-              if (2 * g + 1 >= GROUP_REGS) offsets_ok = 0;
-              if (top_reg(src[s].base, 2 * g + 1) > NUM_REGS - 1) runs_past = 1;
-            end
+            SRC_STEP: if ((f << src[s].count) + g >= GROUP_REGS) offsets_ok = 0;
+            SRC_HALF: if ((g >> 1) >= GROUP_REGS) offsets_ok = 0;
+            SRC_DOUBLE: if (2 * g + 1 >= GROUP_REGS) offsets_ok = 0;
             default: ;
           endcase
       end
-    if (dst.kind != DST_NONE && top_reg(dst.base, (1 << dst.count) - 1) > NUM_REGS - 1) runs_past = 1;
-    for (int s = 0; s < NUM_SRCS; s++)
-      if (src[s].kind != SRC_NONE && top_reg(src[s].base, (1 << src[s].count) - 1) > NUM_REGS - 1) runs_past = 1;
     malformed = !offsets_ok || groups > MAX_GROUPS;
     well_formed = aligned && !runs_past && !malformed;
     if (groups > MAX_GROUPS) groups = MAX_GROUPS;
@@ -295,7 +283,7 @@ class issue_instr;
         if (src[s].kind == SRC_INDEX) begin
           int index_elems = reg_elems(src[s].eew);
           for (int k = vstart / index_elems; k <= (evl - 1) / index_elems; k++)
-            reads.push_back(vreg_t'((src[s].base + k) % NUM_REGS));
+            reads.push_back(wrap_reg(src[s].base, k));
           break;
         end
     end
@@ -323,11 +311,15 @@ class issue_instr;
     for (int i = accept; i < end_step; i++) read_steps |= steps[i].read_regs;
   endfunction
 
-  // Steps whose first element is below a stop
+  // First element of a step's group, which a stop compares with
+  function int group_start(int index);
+    return steps[index].group * elems;
+  endfunction
+
+  // Steps of the groups that start below a stop
   function int steps_below(int stop);
     int count = 0;
-    if (stop <= vstart) return 0;
-    foreach (steps[i]) if (steps[i].elem_lo < stop) count = i + 1;
+    foreach (steps[i]) if (group_start(i) < stop) count = i + 1;
     return count;
   endfunction
 
@@ -362,13 +354,5 @@ class issue_instr;
     if (end_dst()) return last == 0 || end_reported;
     for (int i = 0; i < last; i++) if (!reported[i]) return 1'b0;
     return 1'b1;
-  endfunction
-
-  // Highest element covered by a report so far, plus one
-  function int reported_top();
-    int top = vstart;
-    foreach (steps[i]) if (reported[i]) top = max2(top, steps[i].elem_hi + 1);
-    if (end_reported) top = evl;
-    return top;
   endfunction
 endclass

@@ -26,10 +26,11 @@ class issue_knobs;
   rand int unsigned weight_load;
   rand int unsigned weight_store;
 
-  // Notices per thousand cycles, off unless a test sets them
+  // Notices per thousand cycles and odd shapes in percent, off unless a test sets them
   int flush_pm;
   int trap_pm;
   int irq_pm;
+  int odd_pct;
 
   // Run control, set by the test
   int num_instrs = 300;
@@ -87,11 +88,11 @@ class issue_knobs;
   function string describe();
     return $sformatf({"gap %0d%% retire %0d%% ready %0d%% (%0d/%0d/%0d/%0d/%0d) opnd %0d%% latency %0d..%0d ",
                       "phantom %0d%% masked %0d%% seg %0d%% vstart %0d%% empty %0d%% short %0d%% window %0d ",
-                      "mix %0d/%0d/%0d/%0d/%0d/%0d flush %0d trap %0d irq %0d"},
+                      "mix %0d/%0d/%0d/%0d/%0d/%0d flush %0d trap %0d irq %0d odd %0d"},
                      dispatch_gap_pct, retire_pct, fu_ready_pct, fu_ready_pct_of[0], fu_ready_pct_of[1],
                      fu_ready_pct_of[2], fu_ready_pct_of[3], fu_ready_pct_of[4], opnd_ready_pct, latency_min,
                      latency_max, phantom_pct, masked_pct, segment_pct, vstart_pct, empty_pct, short_pct, reg_window,
                      weight_arith, weight_width, weight_perm, weight_end, weight_load, weight_store, flush_pm,
-                     trap_pm, irq_pm);
+                     trap_pm, irq_pm, odd_pct);
   endfunction
 endclass

@@ -1,6 +1,7 @@
 // Reference model and checks of every port
 
 typedef class issue_scoreboard;
+typedef class issue_coverage;
 
 // One operand read and the beat it owes
 typedef struct {
@@ -12,8 +13,10 @@ typedef struct {
 
 class issue_ref_model;
   issue_scoreboard sb;
+  issue_coverage coverage;
   issue_rf_model rf;
   int cycle;
+  bit strays_allowed;
 
   // Instructions by age, and the memory instructions whose reads are owed
   issue_instr instrs[$];
@@ -22,9 +25,11 @@ class issue_ref_model;
   issue_read_t watch[$];
   int last_broadcast = -100;
 
-  // Error bits the traffic so far calls for, and the cycle of each
+  // Error bits the traffic so far calls for, the cycle of the input behind each, and bits that
+  // the traffic may set without calling for them
   logic [ISSUE_ERR_W-1:0] expected_errors;
   int expected_cycle[ISSUE_ERR_W];
+  logic [ISSUE_ERR_W-1:0] allowed_errors;
 
   // What the check of this cycle matched, for the update
   issue_instr cand[NUM_FUS];
@@ -69,11 +74,12 @@ class issue_ref_model;
     foreach (key_seq[f]) key_seq[f] = -1;
   endfunction
 
-  function void expect_error(issue_err_bit_e bit_index, string why);
+  function void expect_error(issue_err_bit_e bit_index, string why, int from = -1);
     if (!expected_errors[bit_index]) begin
       expected_errors[bit_index] = 1'b1;
-      expected_cycle[bit_index] = cycle;
-      $display("cycle %0d: error %s expected: %s", cycle, bit_index.name(), why);
+      expected_cycle[bit_index] = from < 0 ? cycle : from;
+      $display("cycle %0d: error %s expected from cycle %0d: %s", cycle, bit_index.name(),
+               expected_cycle[bit_index], why);
     end
   endfunction
 
@@ -85,6 +91,7 @@ class issue_ref_model;
     watch.delete();
     last_broadcast = -100;
     expected_errors = '0;
+    allowed_errors = '0;
     foreach (step_waiting[f]) begin
       step_waiting[f] = 1'b0;
       key_seq[f] = -1;
@@ -213,6 +220,8 @@ class issue_ref_model;
       issue_instr prior = waiting_instr[f];
       bit excused = prior == null || prior.gone_cycle() <= cycle || stop_now(prior, in)
           || (prior.stop_cycle < cycle && prior.accept >= prior.end_step);
+      if (prior != null && !prior.dead(cycle) && in.kill_valid && in.kill_mask[prior.tag])
+        coverage.event_cg.sample(issue_coverage::EVENT_KILL_WAITING);
       if (!excused && (!valid || out.step[f] !== waiting_step[f]))
         sb.fail($sformatf("FU %0d: step %s %s without a notice, now %s", f, step_text(waiting_step[f]),
                           valid ? "changed" : "withdrawn", valid ? step_text(out.step[f]) : "nothing"));
@@ -285,13 +294,17 @@ class issue_ref_model;
     waiting_instr[f] = instr;
   endfunction
 
+  // A notice of this cycle may withdraw the waiting step: a kill, a retire record, or a stop at or
+  // below the first element of its group. A step of a group that starts below the stop stays.
   function bit stop_now(issue_instr instr, issue_in_t in);
-    if (in.ans_event_valid && in.ans_event.tag == instr.tag && in.ans_event.kind inside {ANS_TRAP, ANS_TRIM}) return 1'b1;
-    if (in.irq_accept_valid && in.irq_accept.tag == instr.tag && !in.irq_accept.after && !in.irq_accept.idle)
-      return 1'b1;
+    int stop = NEVER;
     if (in.kill_valid && in.kill_mask[instr.tag]) return 1'b1;
     if (in.ret_valid && in.ret.tag == instr.tag) return 1'b1;
-    return 1'b0;
+    if (in.ans_event_valid && in.ans_event.tag == instr.tag && in.ans_event.kind inside {ANS_TRAP, ANS_TRIM})
+      stop = in.ans_event.kind == ANS_TRAP ? int'(in.ans_event.vstart) : int'(in.ans_event.vl);
+    if (in.irq_accept_valid && in.irq_accept.tag == instr.tag && !in.irq_accept.after && !in.irq_accept.idle)
+      stop = min2(stop, int'(in.irq_accept.vstart));
+    return instr.accept < instr.steps.size() && instr.group_start(instr.accept) >= stop;
   endfunction
 
   function void compare_step(int f, issue_instr instr, issue_step_t got);
@@ -329,7 +342,10 @@ class issue_ref_model;
   // Operand reads: the next read in program order, after every older write of its register
   function void check_read(issue_out_t out);
     read_job = null;
-    if (out.rf_read_valid !== 1'b1) return;
+    if (out.rf_read_valid !== 1'b1) begin
+      if (read_held()) coverage.event_cg.sample(issue_coverage::EVENT_READ_HELD);
+      return;
+    end
     foreach (jobs[i]) begin
       issue_instr job = jobs[i];
       if (job.reset_lost || job.kill_cycle < cycle || job.drop_cycle < cycle || job.overflow) continue;
@@ -360,6 +376,22 @@ class issue_ref_model;
           sb.fail($sformatf("read of v%0d for %s while older %s still writes it", out.rf_read_reg,
                             read_job.name(), older.name()));
       end
+  endfunction
+
+  // The next owed read waits for an older write of its register
+  function bit read_held();
+    foreach (jobs[i]) begin
+      issue_instr job = jobs[i];
+      if (job.reset_lost || job.kill_cycle <= cycle || job.drop_cycle <= cycle || job.overflow) continue;
+      if (job.next_read >= job.reads.size()) continue;
+      if (job.free_cycle < cycle || cycle < job.dispatch_cycle + 1) return 1'b0;
+      foreach (instrs[k]) begin
+        if (instrs[k].order >= job.order) break;
+        if (!instrs[k].dead(cycle) && instrs[k].joined && instrs[k].write_set()[job.reads[job.next_read]]) return 1'b1;
+      end
+      return 1'b0;
+    end
+    return 1'b0;
   endfunction
 
   // Beats leave in read order with the data of their read
@@ -406,8 +438,6 @@ class issue_ref_model;
 
   // Apply the transfers and notices of the cycle; effects show from the next cycle
   function void update(issue_in_t in, issue_out_t out, ref issue_write_t writes[NUM_FUS]);
-    reg_mask_t removed = '0;
-
     // Steps taken
     for (int f = 0; f < NUM_FUS; f++)
       if (cand[f] != null && in.step_ready[f] === 1'b1) begin
@@ -440,7 +470,8 @@ class issue_ref_model;
     end
 
     // Completion reports
-    for (int f = 0; f < NUM_FUS; f++) if (in.cpl_valid[f]) report(f, in.cpl[f], removed);
+    for (int f = 0; f < NUM_FUS; f++)
+      if (in.cpl_valid[f]) report(f, in.cpl[f], in.kill_valid && in.kill_mask[in.cpl[f].tag]);
 
     // Register file writes of this cycle
     for (int f = 0; f < NUM_FUS; f++)
@@ -463,6 +494,9 @@ class issue_ref_model;
   function void dispatch(issue_instr instr);
     instrs.push_back(instr);
     if (instr.reads.size() > 0) jobs.push_back(instr);
+
+    // A kill in the dispatch stage leaves the shape error open either way
+    if (!instr.well_formed) allowed_errors[IERR_SHAPE] = 1'b1;
   endfunction
 
   // The staged instruction joins at the end of the cycle after its dispatch
@@ -474,10 +508,14 @@ class issue_ref_model;
         expect_error(IERR_REPLACE, $sformatf("%s replaces %s, which got no retire record", instr.name(), old.name()));
         old.drop_cycle = cycle;
         notice_cycle = cycle;
-      end
+        coverage.event_cg.sample(issue_coverage::EVENT_REPLACE_UNRETIRED);
+      end else if (old != instr && old.tag == instr.tag && old.order < instr.order && old.free_cycle == cycle)
+        coverage.event_cg.sample(issue_coverage::EVENT_REPLACE);
     end
     if (!instr.well_formed)
-      expect_error(IERR_SHAPE, $sformatf("%s has a shape that is not well-formed: %s", instr.name(), instr.shape_text()));
+      expect_error(IERR_SHAPE, $sformatf("%s has a shape that is not well-formed: %s", instr.name(), instr.shape_text()),
+                   instr.dispatch_cycle);
+    if (instr.malformed && instr.groups > 0) coverage.event_cg.sample(issue_coverage::EVENT_MALFORMED);
     if (instr.reads.size() > 0) begin
       foreach (jobs[i])
         if (jobs[i] != instr && !jobs[i].overflow && jobs[i].next_read < jobs[i].reads.size()
@@ -485,13 +523,15 @@ class issue_ref_model;
           outstanding++;
       if (outstanding >= JOB_DEPTH) begin
         instr.overflow = 1'b1;
-        expect_error(IERR_JOB_OVERFLOW, $sformatf("%s finds %0d instructions with reads owed", instr.name(), outstanding));
+        expect_error(IERR_JOB_OVERFLOW, $sformatf("%s finds %0d instructions with reads owed", instr.name(), outstanding),
+                     instr.dispatch_cycle);
       end
     end
     instr.joined = 1'b1;
   endfunction
 
-  function void report(int f, complete_t cpl, ref reg_mask_t removed);
+  // A report in its tag's broadcast cycle loses to the kill
+  function void report(int f, complete_t cpl, bit killed_now);
     issue_instr instr = find(cpl.tag, cycle);
     int r;
     if (instr == null) begin
@@ -500,10 +540,11 @@ class issue_ref_model;
                                               cpl.group, cpl.field, cpl.tag));
       return;
     end
-    if (instr.kill_cycle == cycle || instr.dst.kind == DST_NONE) return;
+    if (killed_now || instr.dst.kind == DST_NONE) return;
     if (instr.dst.kind == DST_STEP) r = int'(issue_instr::wrap_reg(instr.dst.base, (int'(cpl.field) << instr.dst.count) + int'(cpl.group)));
     else r = int'(cpl.group) == 0 ? int'(instr.dst.base) : -1;
     if (r < 0 || !instr.write_left[r]) begin
+      if (r >= 0 && instr.malformed_write[r]) return;
       expect_error(IERR_CPL_REG, $sformatf("FU %0d reports (%0d,%0d) of %s, whose W holds %s", f, cpl.group, cpl.field,
                                            instr.name(), regs_text(instr.write_left)));
       return;
@@ -532,7 +573,8 @@ class issue_ref_model;
         notice_cycle = cycle;
         return;
       end
-    sb.fail($sformatf("model: retire record for tag %0d stag %0d matches no instruction", ret.tag, ret.stag));
+    if (!strays_allowed)
+      sb.fail($sformatf("model: retire record for tag %0d stag %0d matches no instruction", ret.tag, ret.stag));
   endfunction
 
   function void kill(logic [NUM_ENTRIES-1:0] mask);
@@ -541,8 +583,8 @@ class issue_ref_model;
     for (int tag = 0; tag < NUM_ENTRIES; tag++)
       if (mask[tag]) begin
         issue_instr instr = find(vcu_tag_t'(tag), cycle, 1'b1);
-        if (instr == null) sb.fail($sformatf("model: kill of tag %0d, which has no instruction", tag));
-        else instr.kill_cycle = cycle;
+        if (instr != null) instr.kill_cycle = cycle;
+        else if (!strays_allowed) sb.fail($sformatf("model: kill of tag %0d, which has no instruction", tag));
       end
   endfunction
 
@@ -552,18 +594,20 @@ class issue_ref_model;
     if (in.ans_event_valid && (in.ans_event.kind == ANS_TRAP || in.ans_event.kind == ANS_TRIM)) begin
       instr = find(in.ans_event.tag, cycle);
       if (instr != null)
-        apply_stop(instr, in.ans_event.kind == ANS_TRAP ? int'(in.ans_event.vstart) : int'(in.ans_event.vl));
+        apply_stop(instr, in.ans_event.kind == ANS_TRAP ? int'(in.ans_event.vstart) : int'(in.ans_event.vl),
+                   in.ans_event.kind == ANS_TRAP ? STOP_TRAP : STOP_TRIM);
     end
     if (in.irq_accept_valid && !in.irq_accept.after && !in.irq_accept.idle) begin
       instr = find(in.irq_accept.tag, cycle);
-      if (instr != null) apply_stop(instr, int'(in.irq_accept.vstart));
+      if (instr != null) apply_stop(instr, int'(in.irq_accept.vstart), STOP_IRQ);
     end
   endfunction
 
-  function void apply_stop(issue_instr instr, int elem);
+  function void apply_stop(issue_instr instr, int elem, issue_stop_e kind);
     int last = instr.steps_below(elem);
     reg_mask_t kept = '0;
     notice_cycle = cycle;
+    if (instr.kill_cycle > cycle) coverage.sample_stop(instr, elem, last, kind);
     if (elem < instr.stop_elem) instr.stop_elem = elem;
     instr.stop_cycle = cycle;
     if (last >= instr.end_step) return;

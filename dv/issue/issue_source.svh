@@ -93,6 +93,112 @@ class issue_source;
     return make_kind(KIND_ARITH);
   endfunction
 
+  // Shape that breaks a register rule, or a well-formed one whose index reads wrap modulo eight
+  function issue_instr make_odd();
+    for (int tries = 0; tries < 200; tries++) begin
+      issue_instr instr = make_odd_variant(urange(0, 5));
+      if (instr == null) continue;
+      instr.kind = KIND_DIRECTED;
+      instr.build();
+      if (instr.steps.size() == 0) continue;
+      if (instr.well_formed && (instr.note != "index wrap" || !clean_writes(instr))) continue;
+      return instr;
+    end
+    return make_random();
+  endfunction
+
+  // No two steps of the shape write one register
+  static function bit clean_writes(issue_instr instr);
+    reg_mask_t seen = '0;
+    foreach (instr.steps[i]) begin
+      if ((seen & instr.steps[i].write_regs) != '0 && instr.dst.kind == DST_STEP) return 1'b0;
+      seen |= instr.steps[i].write_regs;
+    end
+    return 1'b1;
+  endfunction
+
+  function issue_instr make_odd_variant(int variant);
+    issue_instr instr = new();
+    eew_e eew = eew_e'(urange(0, 3));
+    int elems = reg_elems(eew);
+    instr.masked = chance(int'(knobs.masked_pct));
+    case (variant)
+      // More than eight groups, cut to the first eight
+      0: begin
+        issue_kind_e kind = chance(50) ? KIND_ARITH : chance(50) ? KIND_LOAD : KIND_STORE;
+        instr = make_kind(kind);
+        if (instr == null) return null;
+        instr.eew = eew_e'(urange(1, 3));
+        elems = reg_elems(instr.eew);
+        instr.evl = urange(8 * elems + 1, min2(MAX_ELEMS, 14 * elems));
+        instr.vstart = chance(30) ? urange(0, 2 * elems) : 0;
+        instr.note = "more than eight groups";
+      end
+      // Segment fields whose offsets pass eight registers
+      1: begin
+        int count = urange(1, 2);
+        instr.fu = chance(50) ? FU_LOAD : FU_STORE;
+        instr.eew = eew;
+        instr.nf = urange((8 >> count) + 1, 8);
+        instr.evl = urange(1, elems << count);
+        instr.vstart = chance(20) ? urange(0, instr.evl - 1) : 0;
+        if (instr.fu == FU_LOAD) instr.dst = make_dst(DST_STEP, pick_base(1 << count), count, eew);
+        else instr.src[urange(0, 2)] = make_src(SRC_STEP, pick_base(1 << count), count, eew);
+        instr.masked = instr.masked && instr.fu == FU_STORE;
+        instr.note = "segment offsets past eight";
+      end
+      // Narrowing source over more than four groups
+      2: begin
+        if (eew == EEW_64) eew = EEW_32;
+        elems = reg_elems(eew);
+        instr.fu = chance(50) ? FU_ALU : FU_MAC;
+        instr.eew = eew;
+        instr.dst = make_dst(DST_STEP, 8 * urange(1, 3), 3, eew);
+        instr.src[urange(0, 2)] = make_src(SRC_DOUBLE, 8 * urange(1, 3), 3, eew_e'(int'(eew) + 1));
+        instr.evl = urange(4 * elems + 1, min2(MAX_ELEMS, 8 * elems));
+        instr.note = "double source past eight";
+      end
+      // Base off its group alignment
+      3: begin
+        instr = make_kind(pick_kind());
+        if (instr == null || instr.shape_count() == 0) return null;
+        if (instr.dst.kind == DST_STEP) instr.dst.base = vreg_t'(instr.dst.base + urange(1, (1 << instr.dst.count) - 1));
+        else foreach (instr.src[s])
+          if (instr.src[s].kind inside {SRC_STEP, SRC_WHOLE} && instr.src[s].count > 0) begin
+            instr.src[s].base = vreg_t'(instr.src[s].base + 1);
+            break;
+          end
+        instr.note = "misaligned";
+      end
+      // Aligned group or segment that runs past v31
+      4: begin
+        instr = make_kind(chance(50) ? KIND_LOAD : KIND_STORE);
+        if (instr == null || instr.shape_count() == 0 && instr.nf == 1) return null;
+        begin
+          int regs = instr.nf << instr.shape_count();
+          int base = NUM_REGS - (1 << instr.shape_count()) * urange(1, max2(1, instr.nf - 1));
+          if (base + regs <= NUM_REGS) return null;
+          if (instr.dst.kind == DST_STEP) instr.dst.base = vreg_t'(base);
+          else foreach (instr.src[s]) if (instr.src[s].kind == SRC_STEP) instr.src[s].base = vreg_t'(base);
+        end
+        instr.note = "past v31";
+      end
+      // Index reads that wrap inside eight registers
+      default: begin
+        instr.fu = chance(50) ? FU_LOAD : FU_STORE;
+        instr.eew = EEW_8;
+        instr.evl = urange(33, MAX_ELEMS);
+        instr.vstart = chance(20) ? urange(0, 40) : 0;
+        if (instr.fu == FU_LOAD) instr.dst = make_dst(DST_STEP, 8, 3, EEW_8);
+        else instr.src[0] = make_src(SRC_STEP, 8, 3, EEW_8);
+        instr.src[2] = make_src(SRC_INDEX, 16, 3, eew_e'(urange(2, 3)));
+        instr.masked = chance(50);
+        instr.note = "index wrap";
+      end
+    endcase
+    return instr;
+  endfunction
+
   // Random well-formed instruction of one kind, or null when the draw breaks a register rule
   function issue_instr make_kind(issue_kind_e kind);
     issue_instr instr = new();

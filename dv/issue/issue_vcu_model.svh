@@ -23,6 +23,7 @@ class issue_vcu_model;
   int stop_kill_meets;
   bit dispatch_off;
   bit irq_this_cycle;
+  issue_stop_e irq_kind;
 
   // Scheduled notices
   issue_kill_t kills[$];
@@ -42,6 +43,10 @@ class issue_vcu_model;
   int force_trap_elem;
   bit force_irq;
   int force_irq_variant;
+  issue_instr force_irq_instr;
+  int force_irq_elem;
+  issue_instr force_kill_instr;
+  int retire_hold_until = -1;
   issue_instr replace_victim;
   bit replace_armed;
 
@@ -129,11 +134,27 @@ class issue_vcu_model;
     foreach (fus[f]) fus[f].notice_stop(instr);
   endfunction
 
-  // Lowest legal stop: above every element already reported, except for a store, whose data
-  // groups the store FU can hand over before the trap is decided
+  // Lowest legal stop: above the first element of every group already reported, except for a
+  // store, whose data groups the store FU can hand over before the trap is decided
   function int stop_floor(issue_instr instr);
-    if (instr.fu == FU_STORE) return instr.vstart;
-    return max2(instr.vstart, instr.reported_top());
+    int floor = instr.vstart;
+    if (instr.fu == FU_STORE) return floor;
+    if (instr.end_reported) return instr.evl;
+    foreach (instr.reported[i]) if (instr.reported[i]) floor = max2(floor, instr.group_start(i) + 1);
+    return floor;
+  endfunction
+
+  // Interrupt stops of an instruction that has written: a group boundary above vstart, or for a
+  // store a release limit above vstart
+  function void stop_points(issue_instr instr, ref int stops[$]);
+    int floor = max2(stop_floor(instr), instr.vstart + 1);
+    stops.delete();
+    if (instr.fu == FU_STORE) begin
+      for (int e = floor; e < instr.evl; e++) stops.push_back(e);
+      return;
+    end
+    for (int g = instr.first_group + 1; g < instr.first_group + instr.groups; g++)
+      if (g * instr.elems >= floor && g * instr.elems < instr.evl) stops.push_back(g * instr.elems);
   endfunction
 
   function bit retire_ready(issue_instr head, int t);
@@ -167,7 +188,7 @@ class issue_vcu_model;
     end
 
     // Retire the head
-    if (entries.size() > 0 && retire_ready(entries[0], t) && chance(int'(knobs.retire_pct))) begin
+    if (entries.size() > 0 && t > retire_hold_until && retire_ready(entries[0], t) && chance(int'(knobs.retire_pct))) begin
       issue_instr head = entries.pop_front();
       head.retire_cycle = t;
       record_due = 1'b1;
@@ -236,12 +257,13 @@ class issue_vcu_model;
     if (entries.size() == 0) return;
     if (force_kill) begin
       for (int i = 0; i < entries.size(); i++)
-        if (entries[i].dispatch_cycle >= force_kill_from) begin
+        if (force_kill_instr != null ? entries[i] == force_kill_instr : entries[i].dispatch_cycle >= force_kill_from) begin
           first = i;
           break;
         end
       if (first < 0) return;
       force_kill = 1'b0;
+      force_kill_instr = null;
     end else begin
       first = urange(0, entries.size() - 1);
       if (chance(50)) first = max2(first, entries.size() - 2);
@@ -314,6 +336,7 @@ class issue_vcu_model;
           in.irq_accept.tag = point.tag;
           in.irq_accept.vstart = VSTART_W'(urange(point.vstart, point.evl));
           irq_this_cycle = 1'b1;
+          irq_kind = STOP_IRQ;
           stop_kill_meets++;
           return 1'b1;
         end
@@ -332,29 +355,40 @@ class issue_vcu_model;
       in.irq_accept.vstart = '0;
       irq_idle++;
       irq_this_cycle = 1'b1;
+      irq_kind = STOP_NONE;
       force_irq = 1'b0;
       return 1'b1;
     end
-    variant = force_irq ? force_irq_variant : urange(0, 2);
+    variant = force_irq ? force_irq_variant : chance(60) ? 0 : urange(1, 2);
     foreach (entries[i]) if (entries[i].dispatch_cycle <= t - 2) candidates.push_back(entries[i]);
     if (candidates.size() == 0) return 1'b0;
+    irq_kind = STOP_IRQ;
     case (variant)
       // Stop mid-instruction above every reported group
       0: begin
         issue_instr stoppable[$];
-        int boundaries[$];
+        int points[$];
         int stop_at;
-        foreach (candidates[i])
-          if (!candidates[i].end_dst() && candidates[i].groups > 1) stoppable.push_back(candidates[i]);
+        foreach (candidates[i]) begin
+          stop_points(candidates[i], points);
+          if (points.size() > 0 && !candidates[i].end_dst() && candidates[i].kind != KIND_COMPRESS)
+            stoppable.push_back(candidates[i]);
+        end
         if (stoppable.size() == 0) return 1'b0;
         point = stoppable[urange(0, stoppable.size() - 1)];
-        for (int g = point.first_group + 1; g < point.first_group + point.groups; g++)
-          if (g * point.elems >= stop_floor(point) && g * point.elems > point.vstart && g * point.elems < point.evl)
-            boundaries.push_back(g * point.elems);
-        if (boundaries.size() == 0) return 1'b0;
-        stop_at = boundaries[urange(0, boundaries.size() - 1)];
+        stop_points(point, points);
+        stop_at = points[urange(0, points.size() - 1)];
         in.irq_accept.vstart = VSTART_W'(stop_at);
         stop(point, stop_at, t, STOP_IRQ);
+        blocked_by = point;
+        irq_stops++;
+      end
+      // Directed stop of one instruction at one element
+      3: begin
+        point = force_irq_instr;
+        if (point == null || index_of(point) < 0 || point.dispatch_cycle > t - 2) return 1'b0;
+        in.irq_accept.vstart = VSTART_W'(force_irq_elem);
+        stop(point, force_irq_elem, t, STOP_IRQ);
         blocked_by = point;
         irq_stops++;
       end
@@ -365,6 +399,7 @@ class issue_vcu_model;
         in.irq_accept.vstart = '0;
         blocked_by = point;
         irq_after++;
+        irq_kind = STOP_NONE;
       end
       // Head with nothing written: stopped at its vstart and killed with every younger entry
       default: begin
@@ -373,6 +408,7 @@ class issue_vcu_model;
         in.irq_accept.vstart = VSTART_W'(point.vstart);
         stop(point, point.vstart, t, STOP_IRQ_HEAD);
         irq_head++;
+        irq_kind = STOP_IRQ_HEAD;
       end
     endcase
     in.irq_accept_valid = 1'b1;
