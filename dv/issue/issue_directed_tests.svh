@@ -150,3 +150,331 @@ class issue_stop_presented_test extends issue_directed_test;
     end
   endtask
 endclass
+
+// Traps, trims and interrupt stops at vstart of loads, stores and segments, with vstart inside a
+// group and on a group boundary
+class issue_stop_at_vstart_test extends issue_directed_test;
+  `issue_register_test(issue_stop_at_vstart_test, "stop_at_vstart")
+
+  string targets[4] = '{"load", "store", "segment load", "segment store"};
+  int kept_rounds;
+  int empty_rounds;
+
+  virtual function void setup(issue_env env);
+    env.fast_ports();
+  endfunction
+
+  virtual task run(issue_env env);
+    for (int pass = 0; pass < 2; pass++)
+      for (int boundary = 0; boundary < 2; boundary++)
+        for (int target = 0; target < 4; target++)
+          for (int variant = 0; variant < 3; variant++) one_round(env, pass, boundary, target, variant);
+    $display("%0d stops kept the group that holds vstart, %0d of them with nothing to write, all retired",
+             kept_rounds, empty_rounds);
+  endtask
+
+  // One memory instruction stopped once; pass 1 lets the FU take steps before the stop
+  task one_round(issue_env env, int pass, int boundary, int target, int variant);
+    bit store = target % 2 == 1;
+    int nf = target >= 2 ? 3 : 1;
+    eew_e eew = (pass + target) % 2 ? EEW_16 : EEW_32;
+    int elems = reg_elems(eew);
+    int first = boundary ? 1 : urange(0, 1);
+    int vstart = first * elems + (boundary ? 0 : urange(1, elems - 1));
+    int evl = urange(max2(vstart + 1, elems + 1), 2 * elems);
+    int stop = vstart;
+    int kept;
+    string what;
+    issue_instr instr = make(store ? FU_STORE : FU_LOAD, eew, evl, vstart, nf, !store && variant == 1);
+
+    // Operands over two registers a field
+    if (store) src(instr, variant, SRC_STEP, 16, 1, eew);
+    else dst(instr, DST_STEP, 8, 1, eew);
+    if (pass == 1) instr.fixed_latency = 30;
+    if (pass == 0) env.fus[instr.fu].ready_low_until = env.cycle + 1000;
+    void'(send(env, instr, "stopped at vstart"));
+    env.wait_dispatched(instr);
+    env.wait_cycles(urange(2, 5));
+
+    // Trap at vstart, trim at vstart for loads or an interrupt inside the group for stores, and
+    // an interrupt at vstart
+    if (variant == 1 && store) stop = boundary ? vstart + urange(1, elems - 1) : urange(vstart + 1, (first + 1) * elems);
+    stop = min2(stop, evl - 1);
+    if (variant == 2 || (variant == 1 && store)) begin
+      what = "interrupt";
+      env.vcu.force_irq_instr = instr;
+      env.vcu.force_irq_elem = stop;
+      env.vcu.force_irq_variant = 3;
+      env.vcu.force_irq = 1'b1;
+      while (env.vcu.force_irq) env.wait_cycles(1);
+    end else begin
+      what = variant == 1 ? "trim" : "trap";
+      env.vcu.force_trap_instr = instr;
+      env.vcu.force_trap_elem = stop;
+      env.vcu.force_trap_kind = variant == 1 ? ANS_TRIM : ANS_TRAP;
+      env.vcu.force_trap = 1'b1;
+      while (env.vcu.force_trap) env.wait_cycles(1);
+    end
+
+    // Keep the step waiting at the port through the stop, then let it go
+    env.wait_cycles(urange(1, 3));
+    env.fus[instr.fu].ready_low_until = env.cycle + urange(0, 3);
+    env.wait_done(instr);
+
+    // The group that holds vstart keeps its steps when it starts below the stop
+    kept = stop > first * elems ? nf : 0;
+    $display("cycle %0d: %s %s at %0d of %s, vstart %0d, group %0d from %0d: %0d of %0d steps kept, %s", env.cycle,
+             targets[target], what, stop, instr.name(), vstart, first, first * elems, instr.end_step, kept,
+             instr.retire_cycle < NEVER ? $sformatf("retired in cycle %0d", instr.retire_cycle) : "not retired");
+    env.sb.check(instr.retire_cycle < NEVER && instr.vcu_kill_cycle == NEVER,
+                 $sformatf("%s stopped at %0d did not retire", instr.name(), stop));
+    env.sb.check(instr.end_step == kept && instr.accept >= kept,
+                 $sformatf("%s stopped at %0d: %0d steps issued, %0d expected", instr.name(), stop, instr.accept, kept));
+    for (int i = 0; i < kept; i++)
+      env.sb.check(instr.reported[i], $sformatf("%s: kept step %0d never completed", instr.name(), i));
+    if (kept > 0) kept_rounds++;
+    if (kept > 0 && stop <= vstart) empty_rounds++;
+    env.wait_idle();
+  endtask
+endclass
+
+// Notices that name no instruction in the block, and stops that name the staged dispatch, all of
+// which the block ignores
+class issue_stray_notices_test extends issue_test;
+  `issue_register_test(issue_stray_notices_test, "stray_notices")
+
+  string names[5] = '{"kill", "trap or trim", "interrupt stop", "retire record", "stop of the staged dispatch"};
+  int sent[5];
+  int next_variant;
+  int next_at = 20;
+
+  // Widening and narrowing shapes are left out, so that their step fields do not hide how the
+  // notices are handled
+  virtual function void configure(issue_env env);
+    env.knobs.num_instrs = 500;
+    env.knobs.flush_pm = 8;
+    env.knobs.phantom_pct = 40;
+    env.knobs.weight_width = 0;
+    env.refm.strays_allowed = 1'b1;
+  endfunction
+
+  // A tag with no instruction in the block or the VCU, and none dispatched or retired now
+  function int free_tag(issue_env env, issue_in_t in);
+    int tags[$];
+    for (int tag = 0; tag < NUM_ENTRIES; tag++) begin
+      bit busy = env.vcu.tag_busy(tag) || (in.disp_valid && int'(in.disp.tag) == tag)
+          || (in.ret_valid && int'(in.ret.tag) == tag);
+      foreach (env.refm.instrs[i])
+        if (int'(env.refm.instrs[i].tag) == tag && !env.refm.instrs[i].dead(env.cycle)) busy = 1'b1;
+      if (!busy) tags.push_back(tag);
+    end
+    return tags.size() == 0 ? -1 : tags[urange(0, tags.size() - 1)];
+  endfunction
+
+  virtual function void drive(issue_env env, ref issue_in_t in);
+    int variant = next_variant;
+    int tag = free_tag(env, in);
+    if (env.cycle < next_at || !env.source_left()) return;
+    case (variant)
+      0: begin
+        if (tag < 0) return;
+        if (!in.kill_valid) in.kill_mask = '0;
+        in.kill_mask[tag] = 1'b1;
+        in.kill_valid = 1'b1;
+      end
+      1: begin
+        if (tag < 0 || in.ans_event_valid) return;
+        in.ans_event_valid = 1'b1;
+        in.ans_event = random_answer_t();
+        in.ans_event.kind = chance(50) ? ANS_TRAP : ANS_TRIM;
+        in.ans_event.tag = vcu_tag_t'(tag);
+      end
+      2: begin
+        if (tag < 0 || in.irq_accept_valid) return;
+        in.irq_accept_valid = 1'b1;
+        in.irq_accept = random_irq_accept_t();
+        in.irq_accept.after = 1'b0;
+        in.irq_accept.idle = 1'b0;
+        in.irq_accept.tag = vcu_tag_t'(tag);
+      end
+      3: begin
+        issue_instr live = null;
+        if (in.ret_valid) return;
+        foreach (env.vcu.entries[i]) if (env.vcu.entries[i].dispatch_cycle < env.cycle - 1) live = env.vcu.entries[i];
+        in.ret = random_retire_t();
+        if (live != null && chance(50)) begin
+          in.ret.tag = live.tag;
+          in.ret.stag = scalar_tag_t'(live.stag + 1);
+          foreach (env.refm.instrs[i])
+            if (env.refm.instrs[i].tag == in.ret.tag && env.refm.instrs[i].stag == in.ret.stag) return;
+        end else if (tag >= 0) in.ret.tag = vcu_tag_t'(tag);
+        else return;
+        in.ret_valid = 1'b1;
+      end
+      default: begin
+        issue_instr staged = env.vcu.last_dispatched;
+        if (staged == null || staged.dispatch_cycle != env.cycle - 1 || staged.vcu_kill_cycle < NEVER
+            || staged.steps.size() == 0 || in.kill_valid || in.ans_event_valid || in.irq_accept_valid)
+          return;
+        foreach (env.refm.instrs[i])
+          if (env.refm.instrs[i] != staged && env.refm.instrs[i].tag == staged.tag && !env.refm.instrs[i].dead(env.cycle))
+            return;
+        if (chance(50)) begin
+          in.ans_event_valid = 1'b1;
+          in.ans_event = random_answer_t();
+          in.ans_event.kind = ANS_TRAP;
+          in.ans_event.tag = staged.tag;
+          in.ans_event.vstart = VSTART_W'(staged.vstart);
+        end else begin
+          in.irq_accept_valid = 1'b1;
+          in.irq_accept = random_irq_accept_t();
+          in.irq_accept.after = 1'b0;
+          in.irq_accept.idle = 1'b0;
+          in.irq_accept.tag = staged.tag;
+          in.irq_accept.vstart = VSTART_W'(staged.vstart);
+        end
+        env.coverage.event_cg.sample(issue_coverage::EVENT_STOP_STAGED);
+      end
+    endcase
+    if (variant < 4) env.coverage.event_cg.sample(issue_coverage::EVENT_STRAY_NOTICE);
+    sent[variant]++;
+    next_variant = (variant + 1) % 5;
+    next_at = env.cycle + urange(5, 30);
+    if ((sent[0] + sent[1] + sent[2] + sent[3] + sent[4]) % 20 == 0)
+      $display("cycle %0d: stray notices %0d/%0d/%0d/%0d/%0d", env.cycle, sent[0], sent[1], sent[2], sent[3], sent[4]);
+  endfunction
+
+  virtual function void final_check(issue_env env);
+    for (int v = 0; v < 5; v++) begin
+      $display("stray notices, %s: %0d", names[v], sent[v]);
+      env.sb.check(sent[v] >= 5, $sformatf("only %0d of %s sent", sent[v], names[v]));
+    end
+  endfunction
+endclass
+
+// Each hold kind on each FU's next step, behind one slow older instruction on another FU
+class issue_hold_kinds_test extends issue_directed_test;
+  `issue_register_test(issue_hold_kinds_test, "hold_kinds")
+
+  string kinds[3] = '{"read after write", "write after write", "write after read"};
+
+  virtual function void setup(issue_env env);
+    env.fast_ports();
+  endfunction
+
+  virtual task run(issue_env env);
+    for (int round = 0; round < 2; round++)
+      for (int fu = 0; fu < NUM_FUS; fu++)
+        for (int kind = 0; kind < 3; kind++)
+          if (fu != FU_STORE || kind == 0) one_pair(env, op_class_e'(fu), kind);
+  endtask
+
+  // The older instruction writes or reads the register that the younger one needs
+  task one_pair(issue_env env, op_class_e fu, int kind);
+    op_class_e other = fu == FU_MAC ? FU_ALU : FU_MAC;
+    int reg_num = fu == FU_LOAD && kind == 0 ? 0 : 4;
+    issue_instr older = make(other, EEW_32, 8);
+    issue_instr younger = make(fu, EEW_32, 8, 0, 1, fu == FU_LOAD && kind == 0);
+    int release_cycle;
+    if (kind == 2) begin
+      dst(older, DST_STEP, 12, 0, EEW_32);
+      src(older, 0, SRC_STEP, reg_num, 0, EEW_32);
+      env.fus[other].ready_low_until = env.cycle + 1000;
+    end else begin
+      dst(older, DST_STEP, reg_num, 0, EEW_32);
+      older.fixed_latency = urange(6, 12);
+    end
+
+    // Reader or writer of the register on the FU under test
+    case (fu)
+      FU_LOAD: if (kind == 0) dst(younger, DST_STEP, 8, 0, EEW_32); else dst(younger, DST_STEP, reg_num, 0, EEW_32);
+      FU_STORE: src(younger, 1, SRC_STEP, reg_num, 0, EEW_32);
+      default: begin
+        if (kind == 0) begin
+          dst(younger, DST_STEP, 16, 0, EEW_32);
+          src(younger, 2, SRC_STEP, reg_num, 0, EEW_32);
+        end else dst(younger, DST_STEP, reg_num, 0, EEW_32);
+        if (fu == FU_PERM && kind == 0) src(younger, 2, SRC_WHOLE, reg_num, 0, EEW_32);
+      end
+    endcase
+    void'(send(env, older, "slow"));
+    void'(send(env, younger, kinds[kind]));
+    env.wait_dispatched(younger);
+    env.wait_cycles(urange(6, 10));
+    env.fus[other].ready_low_until = env.cycle;
+    wait_all(env, '{older, younger});
+    env.wait_idle();
+    release_cycle = kind == 2 ? older.take_cycle[0] : older.report_cycle[0];
+    $display("cycle %0d: %s FU, %s of v%0d: released in cycle %0d, step in %0d", env.cycle, fu.name(), kinds[kind],
+             reg_num, release_cycle, younger.first_present);
+    env.sb.check(younger.first_present > release_cycle,
+                 $sformatf("%s step of %s in cycle %0d, not after cycle %0d", fu.name(), kinds[kind],
+                           younger.first_present, release_cycle));
+  endtask
+endclass
+
+// Malformed shapes whose steps have all left still hold their eight offset registers until the
+// retire record frees them
+class issue_malformed_hold_test extends issue_directed_test;
+  `issue_register_test(issue_malformed_hold_test, "malformed_hold")
+
+  string shapes[3] = '{"more than eight groups", "segment load past eight", "segment store past eight"};
+  string kinds[3] = '{"read after write", "write after write", "write after read"};
+
+  virtual function void setup(issue_env env);
+    env.fast_ports();
+  endfunction
+
+  virtual task run(issue_env env);
+    $assertoff(0, tb_issue.dut);
+    for (int round = 0; round < 2; round++)
+      for (int shape = 0; shape < 3; shape++)
+        for (int kind = 0; kind < 3; kind++)
+          if (shape == 0 || (shape == 1 && kind < 2) || (shape == 2 && kind == 2)) one_pair(env, shape, kind);
+    $asserton(0, tb_issue.dut);
+  endtask
+
+  task one_pair(issue_env env, int shape, int kind);
+    issue_instr older;
+    issue_instr younger = make(FU_MAC, EEW_32, 8);
+    int target = 8 + urange(0, 7);
+
+    // Older shape: steps that cover v8..v15 as sources or v16..v23 as destinations
+    case (shape)
+      0: begin
+        older = make(FU_ALU, EEW_64, urange(33, 44));
+        dst(older, DST_STEP, 16, 0, EEW_64);
+        src(older, 1, SRC_STEP, 8, 0, EEW_64);
+      end
+      1: begin
+        older = make(FU_LOAD, EEW_32, 16, 0, 5);
+        dst(older, DST_STEP, 16, 1, EEW_32);
+      end
+      default: begin
+        older = make(FU_STORE, EEW_32, 16, 0, 5);
+        src(older, 0, SRC_STEP, 8, 1, EEW_32);
+      end
+    endcase
+
+    // Younger step on another FU on one of the held registers
+    if (kind == 2) dst(younger, DST_STEP, target, 0, EEW_32);
+    else begin
+      target += 8;
+      if (kind == 0) begin
+        dst(younger, DST_STEP, 28, 0, EEW_32);
+        src(younger, 0, SRC_STEP, target, 0, EEW_32);
+      end else dst(younger, DST_STEP, target, 0, EEW_32);
+    end
+    env.vcu.retire_hold_until = env.cycle + urange(25, 35);
+    void'(send(env, older, shapes[shape]));
+    void'(send(env, younger, kinds[kind]));
+    wait_all(env, '{older, younger});
+    env.wait_idle();
+    $display("cycle %0d: %s, %s of v%0d: last step taken in %0d, freed in %0d, younger step in %0d", env.cycle,
+             shapes[shape], kinds[kind], target, older.take_cycle[$], older.free_cycle, younger.first_present);
+    env.sb.check(older.malformed, $sformatf("%s is not malformed: %s", older.name(), older.shape_text()));
+    env.sb.check(younger.first_present > older.free_cycle,
+                 $sformatf("%s of v%0d behind %s: step in cycle %0d, not after the record in %0d", kinds[kind],
+                           target, shapes[shape], younger.first_present, older.free_cycle));
+  endtask
+endclass

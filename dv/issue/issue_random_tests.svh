@@ -66,14 +66,48 @@ class issue_random_latency_test extends issue_random_mix_test;
   endfunction
 endclass
 
-// Flushes of youngest suffixes, the staged dispatch among them
+// Flushes of youngest suffixes, the staged dispatch among them, and flushes that find a step of a
+// killed instruction waiting at its FU's port
 class issue_random_kills_test extends issue_random_mix_test;
   `issue_register_test(issue_random_kills_test, "random_kills")
+
+  int armed_until = -1;
+  int waiting_kills;
 
   virtual function void configure_more(issue_env env);
     env.knobs.flush_pm = urange(10, 40);
     env.knobs.phantom_pct = urange(30, 90);
     env.knobs.dispatch_gap_pct = urange(0, 20);
+  endfunction
+
+  // Hold the FU of a waiting step for the decision and broadcast cycles, then kill from its instruction
+  virtual function void drive(issue_env env, ref issue_in_t in);
+    if (env.vcu.force_kill) begin
+      if (env.cycle > armed_until) begin
+        env.vcu.force_kill = 1'b0;
+        env.vcu.force_kill_instr = null;
+      end
+      return;
+    end
+    if (in.kill_valid || env.vcu.kills.size() > 0 || env.vcu.event_due || !chance(5)) return;
+    for (int f = 0; f < NUM_FUS; f++) begin
+      issue_instr instr = env.refm.waiting_instr[f];
+      if (!env.refm.step_waiting[f] || instr == null || instr.dead(env.cycle) || env.vcu.index_of(instr) < 0) continue;
+      in.step_ready[f] = 1'b0;
+      env.fus[f].ready_low_until = env.cycle + 2;
+      env.vcu.force_kill_instr = instr;
+      env.vcu.force_kill = 1'b1;
+      armed_until = env.cycle + 2;
+      waiting_kills++;
+      return;
+    end
+  endfunction
+
+  virtual function void final_check(issue_env env);
+    $display("kills aimed at a waiting step %0d, steps of killed tags presented in the broadcast cycle %0d",
+             waiting_kills, env.refm.killed_presented);
+    env.sb.check(env.refm.killed_presented >= 5, $sformatf("only %0d kills found a killed step at a port",
+                                                          env.refm.killed_presented));
   endfunction
 endclass
 
@@ -88,11 +122,49 @@ class issue_random_stops_test extends issue_random_mix_test;
 
   virtual function void configure_more(issue_env env);
     env.knobs.trap_pm = urange(40, 100);
-    env.knobs.irq_pm = urange(20, 50);
+    env.knobs.irq_pm = urange(40, 80);
     env.knobs.flush_pm = urange(5, 15);
     env.knobs.weight_load = urange(4, 10);
     env.knobs.weight_store = urange(2, 6);
     env.knobs.phantom_pct = urange(0, 60);
+  endfunction
+endclass
+
+// Shapes that break a register rule among random traffic, with kills and stops; each malformed
+// shape holds its eight offset registers until it is freed
+class issue_random_malformed_test extends issue_random_mix_test;
+  `issue_register_test(issue_random_malformed_test, "random_malformed")
+
+  virtual function void configure_more(issue_env env);
+    env.knobs.odd_pct = urange(10, 30);
+    env.knobs.flush_pm = urange(0, 10);
+    env.knobs.trap_pm = urange(0, 30);
+    env.knobs.irq_pm = urange(0, 20);
+    env.knobs.weight_load = urange(3, 10);
+  endfunction
+
+  // Shape errors fire the block's assertions
+  virtual task run(issue_env env);
+    $assertoff(0, tb_issue.dut);
+    super.run(env);
+    env.wait_idle();
+    $asserton(0, tb_issue.dut);
+  endtask
+
+  virtual function void final_check(issue_env env);
+    int odd = 0;
+    int malformed = 0;
+    int wrapped = 0;
+    foreach (env.vcu.all[i]) begin
+      issue_instr instr = env.vcu.all[i];
+      if (instr.kind != KIND_DIRECTED || instr.dispatch_cycle == NEVER) continue;
+      odd++;
+      malformed += int'(instr.malformed);
+      wrapped += int'(instr.well_formed);
+    end
+    $display("odd shapes dispatched %0d: %0d malformed, %0d well-formed with wrapping index reads", odd, malformed,
+             wrapped);
+    env.sb.check(malformed >= 20, $sformatf("only %0d malformed shapes dispatched", malformed));
   endfunction
 endclass
 
