@@ -159,9 +159,13 @@ class issue_stop_at_vstart_test extends issue_directed_test;
   string targets[4] = '{"load", "store", "segment load", "segment store"};
   int kept_rounds;
   int empty_rounds;
+  int stuck_rounds;
 
+  // Every round runs even when earlier rounds fail
   virtual function void setup(issue_env env);
     env.fast_ports();
+    env.knobs.max_errors = 400;
+    env.sb.max_printed = 400;
   endfunction
 
   virtual task run(issue_env env);
@@ -169,8 +173,8 @@ class issue_stop_at_vstart_test extends issue_directed_test;
       for (int boundary = 0; boundary < 2; boundary++)
         for (int target = 0; target < 4; target++)
           for (int variant = 0; variant < 3; variant++) one_round(env, pass, boundary, target, variant);
-    $display("%0d stops kept the group that holds vstart, %0d of them with nothing to write, all retired",
-             kept_rounds, empty_rounds);
+    $display("%0d rounds kept the group that holds vstart and retired, %0d of them with nothing to write; %0d rounds did not retire",
+             kept_rounds, empty_rounds, stuck_rounds);
   endtask
 
   // One memory instruction stopped once; pass 1 lets the FU take steps before the stop
@@ -219,10 +223,17 @@ class issue_stop_at_vstart_test extends issue_directed_test;
     // Keep the step waiting at the port through the stop, then let it go
     env.wait_cycles(urange(1, 3));
     env.fus[instr.fu].ready_low_until = env.cycle + urange(0, 3);
-    env.wait_done(instr);
+    for (int waited = 0; waited < 300 && !finished(instr); waited++) env.wait_cycles(1);
 
     // The group that holds vstart keeps its steps when it starts below the stop
     kept = stop > first * elems ? nf : 0;
+    if (!finished(instr)) begin
+      env.sb.fail($sformatf("%s %s %s at %0d, vstart %0d: not retired 300 cycles after the stop, reset to go on",
+                            targets[target], what, instr.name(), stop, vstart));
+      stuck_rounds++;
+      recover(env);
+      return;
+    end
     $display("cycle %0d: %s %s at %0d of %s, vstart %0d, group %0d from %0d: %0d of %0d steps kept, %s", env.cycle,
              targets[target], what, stop, instr.name(), vstart, first, first * elems, instr.end_step, kept,
              instr.retire_cycle < NEVER ? $sformatf("retired in cycle %0d", instr.retire_cycle) : "not retired");
@@ -234,6 +245,19 @@ class issue_stop_at_vstart_test extends issue_directed_test;
       env.sb.check(instr.reported[i], $sformatf("%s: kept step %0d never completed", instr.name(), i));
     if (kept > 0) kept_rounds++;
     if (kept > 0 && stop <= vstart) empty_rounds++;
+    env.wait_idle();
+  endtask
+
+  function bit finished(issue_instr instr);
+    return instr.retire_cycle < NEVER || instr.vcu_kill_cycle < NEVER || instr.reset_lost;
+  endfunction
+
+  // A stuck round is reset away, so that every later round still runs
+  task recover(issue_env env);
+    env.assert_reset(2);
+    while (env.reset_left > 0) env.wait_cycles(1);
+    env.wait_cycles(1);
+    foreach (env.fus[f]) env.fus[f].ready_low_until = -1;
     env.wait_idle();
   endtask
 endclass

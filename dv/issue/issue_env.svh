@@ -57,6 +57,7 @@ class issue_env;
     test.configure(this);
     apply_knobs();
     sb.max_errors = knobs.max_errors;
+    void'($value$plusargs("MAX_ERRORS=%d", sb.max_errors));
     reset_left = knobs.reset_cycles;
     $display("test %s, knobs: %s", test.name, knobs.describe());
   endfunction

@@ -12,6 +12,7 @@ typedef struct {
 } issue_read_t;
 
 class issue_ref_model;
+  localparam int LIVENESS_CYCLES = 16;
   issue_scoreboard sb;
   issue_coverage coverage;
   issue_rf_model rf;
@@ -249,8 +250,9 @@ class issue_ref_model;
         held_waw += int'(waw);
         held_war += int'(war);
       end
-      if (check_latency && instr != null && !valid && !exempt[f] && free_since[f] < NEVER && !late_reported[f]) begin
-        int due = max2(instr.dispatch_cycle + 3, free_since[f] + 2);
+      // A step freed next to a notice or a read has no latency figure, but it must still come
+      if (instr != null && !valid && free_since[f] < NEVER && !late_reported[f] && (check_latency || exempt[f])) begin
+        int due = exempt[f] ? free_since[f] + LIVENESS_CYCLES : max2(instr.dispatch_cycle + 3, free_since[f] + 2);
         if (cycle >= due) begin
           late_reported[f] = 1'b1;
           sb.fail($sformatf("FU %0d: step %s of %s not presented by cycle %0d: dispatched in %0d, no hold since %0d",
