@@ -152,7 +152,8 @@ class issue_stop_presented_test extends issue_directed_test;
 endclass
 
 // Traps, trims and interrupt stops at vstart of loads, stores and segments, with vstart inside a
-// group and on a group boundary
+// group and on a group boundary. The VCU sends an interrupt stop at vstart only together with a
+// kill of the point, but the block's stop rule covers it alone as well.
 class issue_stop_at_vstart_test extends issue_directed_test;
   `issue_register_test(issue_stop_at_vstart_test, "stop_at_vstart")
 
@@ -234,7 +235,7 @@ class issue_stop_at_vstart_test extends issue_directed_test;
       recover(env);
       return;
     end
-    $display("cycle %0d: %s %s at %0d of %s, vstart %0d, group %0d from %0d: %0d of %0d steps kept, %s", env.cycle,
+    $display("cycle %0d: %s %s at %0d of %s, vstart %0d, group %0d from %0d: %0d steps kept (%0d expected), %s", env.cycle,
              targets[target], what, stop, instr.name(), vstart, first, first * elems, instr.end_step, kept,
              instr.retire_cycle < NEVER ? $sformatf("retired in cycle %0d", instr.retire_cycle) : "not retired");
     env.sb.check(instr.retire_cycle < NEVER && instr.vcu_kill_cycle == NEVER,

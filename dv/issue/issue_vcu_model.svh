@@ -346,8 +346,9 @@ class issue_vcu_model;
     in.irq_accept.after = 1'b0;
     in.irq_accept.idle = 1'b0;
 
-    // Empty table
+    // Empty table, taken now and then only, so that most accepts find an instruction to stop
     if (entries.size() == 0) begin
+      if (!force_irq && chance(75)) return 1'b0;
       in.irq_accept_valid = 1'b1;
       in.irq_accept.idle = 1'b1;
       in.irq_accept.stag = '0;
