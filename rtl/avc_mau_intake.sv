@@ -30,7 +30,6 @@ module avc_mau_intake
 
   localparam int REG_ELEMS_LOG2 = $clog2(VLEN / 8);
   localparam int MAX_REGS = 8;
-  localparam int HALF_W = VSTART_W / 2;
 
   // Find the element limit of nf register groups
   // nf * ceil(evl / E) <= 8 holds exactly when evl <= floor(8 / nf) * E, so each shape
@@ -137,50 +136,60 @@ module avc_mau_intake
     capture_vstart_r <= i_instr.vstart;
   end
 
-  // Multiply by each half of vstart
-  // Each 64 by 4 bit product is kept as a sum and a carry vector, because a
-  // carry-propagate add after the partial products missed the cycle. The next
-  // stage adds both pairs and the base, and writes the record. The three low
-  // carry bits are always zero and are not stored.
-  localparam int HIGH_W = VA_W - HALF_W;
-  localparam int CARRY_LOW = 3;
+  // Multiply vstart by the step and add the base
+  // The partial products and the base are reduced to a sum and a carry, and
+  // the low 28 bits are added in this stage. The next stage adds the upper 36
+  // bits with the carry out of the low ones, and writes the record. Synthesis
+  // built the former five-vector sum of the next stage as a chain that missed
+  // the cycle, and builds each part here as a ripple chain that fits. The tree
+  // below takes the eight partial products of an 8-bit vstart.
+  localparam int LOW_W = 28;
+  localparam int UPPER_W = VA_W - LOW_W;
 
   logic product_valid_r;
   logic product_gclk;
   rec_idx_t product_rec_r;
-  vaddr_t product_base_r;
-  vaddr_t low_sum_r;
-  logic [VA_W-1:CARRY_LOW] low_carry_r;
-  logic [HIGH_W-1:0] high_sum_r;
-  logic [HIGH_W-1:CARRY_LOW] high_carry_r;
+  logic [LOW_W-1:0] low_r;
+  logic low_carry_r;
+  logic [UPPER_W-1:0] upper_sum_r;
+  logic [UPPER_W-1:0] upper_carry_r;
 
-  vaddr_t low_sum;
-  // verilator lint_off UNUSEDSIGNAL
-  // The top bits of the upper product shift out of the address, and the low carry bits are zero.
-  vaddr_t low_carry;
-  vaddr_t high_sum;
-  vaddr_t high_carry;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Compress four partial products into a sum and a carry
-  function automatic vaddr_t [1:0] compress(vaddr_t multiplicand, logic [HALF_W-1:0] multiplier);
-    vaddr_t part[HALF_W];
-    vaddr_t sum_first;
-    vaddr_t carry_first;
-    for (int k = 0; k < HALF_W; k++) part[k] = multiplier[k] ? multiplicand << k : '0;
-    sum_first = part[0] ^ part[1] ^ part[2];
-    carry_first = ((part[0] & part[1]) | (part[0] & part[2]) | (part[1] & part[2])) << 1;
-    compress[0] = sum_first ^ carry_first ^ part[3];
-    compress[1] = ((sum_first & carry_first) | (sum_first & part[3]) | (carry_first & part[3])) << 1;
+  // Add three vectors into a sum and a carry
+  function automatic vaddr_t [1:0] add_3_2(vaddr_t a, vaddr_t b, vaddr_t c);
+    add_3_2[0] = a ^ b ^ c;
+    add_3_2[1] = ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
+  vaddr_t reduced_sum;
+  vaddr_t reduced_carry;
+  logic [LOW_W:0] low_add;
+
   always_comb begin
-    {low_carry, low_sum} = compress(capture_step_r, capture_vstart_r[HALF_W-1:0]);
-    {high_carry, high_sum} = compress(capture_step_r, capture_vstart_r[VSTART_W-1:HALF_W]);
+    vaddr_t part[VSTART_W+1];
+    vaddr_t first[6];
+    vaddr_t second[4];
+    vaddr_t third[3];
+
+    // Form the partial products
+    for (int k = 0; k < VSTART_W; k++) part[k] = capture_vstart_r[k] ? capture_step_r << k : '0;
+    part[VSTART_W] = capture_base_r;
+
+    // Reduce nine vectors to two
+    {first[1], first[0]} = add_3_2(part[0], part[1], part[2]);
+    {first[3], first[2]} = add_3_2(part[3], part[4], part[5]);
+    {first[5], first[4]} = add_3_2(part[6], part[7], part[8]);
+    {second[1], second[0]} = add_3_2(first[0], first[1], first[2]);
+    {second[3], second[2]} = add_3_2(first[3], first[4], first[5]);
+    {third[1], third[0]} = add_3_2(second[0], second[1], second[2]);
+    third[2] = second[3];
+    {reduced_carry, reduced_sum} = add_3_2(third[0], third[1], third[2]);
+
+    // Add the low bits
+    low_add = (LOW_W + 1)'(reduced_sum[LOW_W-1:0]) + (LOW_W + 1)'(reduced_carry[LOW_W-1:0]);
   end
 
   avc_clock_gate #(
-      .FLOPS(REC_W + 3 * VA_W - CARRY_LOW + 2 * HIGH_W - CARRY_LOW)
+      .FLOPS(REC_W + LOW_W + 1 + 2 * UPPER_W)
   ) u_product_gate (
       .i_clk    (i_clk),
       .i_enable (capture_valid_r),
@@ -190,11 +199,10 @@ module avc_mau_intake
 
   always_ff @(posedge product_gclk) begin
     product_rec_r <= capture_rec_r;
-    product_base_r <= capture_base_r;
-    low_sum_r <= low_sum;
-    low_carry_r <= low_carry[VA_W-1:CARRY_LOW];
-    high_sum_r <= high_sum[HIGH_W-1:0];
-    high_carry_r <= high_carry[HIGH_W-1:CARRY_LOW];
+    low_r <= low_add[LOW_W-1:0];
+    low_carry_r <= low_add[LOW_W];
+    upper_sum_r <= reduced_sum[VA_W-1:LOW_W];
+    upper_carry_r <= reduced_carry[VA_W-1:LOW_W];
   end
 
   always_ff @(posedge i_clk) begin
@@ -209,8 +217,7 @@ module avc_mau_intake
 
   assign o_start_valid = product_valid_r;
   assign o_start_rec   = product_rec_r;
-  assign o_start_addr  = product_base_r + low_sum_r + {low_carry_r, CARRY_LOW'(0)}
-      + {high_sum_r, HALF_W'(0)} + {high_carry_r, (HALF_W + CARRY_LOW)'(0)};
+  assign o_start_addr  = {upper_sum_r + upper_carry_r + UPPER_W'(low_carry_r), low_r};
 
   // Flag inconsistent fields
   logic fields_error_r;
