@@ -96,6 +96,23 @@ module avc_mau_walk
     return starts;
   endfunction
 
+  // Mark the segment starts from one block below a start to one block above
+  function automatic logic [2*BLOCK_BYTES:0] offset_starts(logic [FIELD_W-1:0] shape_nf_m1,
+                                                           eew_e shape_eew);
+    logic [2*BLOCK_BYTES:0] starts;
+    starts = '0;
+    for (int fields = 1; fields <= 2 ** FIELD_W; fields++) begin
+      for (int width = 0; width < 4; width++) begin
+        if (shape_nf_m1 == FIELD_W'(fields - 1) && shape_eew == eew_e'(width)) begin
+          for (int b = 0; b <= 2 * BLOCK_BYTES; b++) begin
+            starts[b] = ((b - BLOCK_BYTES) % (fields << width)) == 0;
+          end
+        end
+      end
+    end
+    return starts;
+  endfunction
+
   // Count the set bits of a block edge vector
   function automatic logic [SPAN_W-1:0] count_ones(block_edge_t bits);
     logic [SPAN_W-1:0] total;
@@ -131,15 +148,27 @@ module avc_mau_walk
 
   assign walk_record = i_rec[rec_r];
 
+  // Size the segments of every record ahead of the walk's select
+  logic [SEG_W-1:0] record_seg_bytes[NUM_RECORDS];
+
   always_comb begin
-    logic [FIELD_W-1:0] walk_nf_m1;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      logic plain;
+      logic [FIELD_W:0] fields;
+      eew_e width;
+      plain = (i_rec[r].mem_mode == MEM_WHOLE) || (i_rec[r].mem_mode == MEM_MASK);
+      fields = plain ? (FIELD_W + 1)'(1) : (FIELD_W + 1)'(i_rec[r].nf_m1) + (FIELD_W + 1)'(1);
+      width = (i_rec[r].mem_mode == MEM_MASK) ? EEW_8 : i_rec[r].eew;
+      record_seg_bytes[r] = SEG_W'(fields) << width;
+    end
+  end
+
+  always_comb begin
     walk_contiguous = (walk_record.mem_mode == MEM_UNIT) || (walk_record.mem_mode == MEM_FOF)
         || (walk_record.mem_mode == MEM_WHOLE) || (walk_record.mem_mode == MEM_MASK);
     walk_indexed = walk_record.mem_mode == MEM_INDEXED;
-    walk_nf_m1 = (walk_record.mem_mode == MEM_WHOLE) || (walk_record.mem_mode == MEM_MASK) ? '0
-        : walk_record.nf_m1;
     walk_eew = (walk_record.mem_mode == MEM_MASK) ? EEW_8 : walk_record.eew;
-    walk_seg_bytes = SEG_W'({1'b0, walk_nf_m1} + 4'd1) << walk_eew;
+    walk_seg_bytes = record_seg_bytes[rec_r];
     walk_low_mask = 3'((4'd1 << walk_eew) - 4'd1);
   end
 
@@ -256,7 +285,8 @@ module avc_mau_walk
   end
 
   // Form a strided or indexed piece
-  logic [SEG_W-1:0] seg_rem;
+  // The fit adds the cursor's offset and space rather than subtract from the
+  // record's segment size, to keep an adder off the end-of-walk path.
   logic e_fits;
   logic [SPAN_W-1:0] e_len;
   logic e_misaligned;
@@ -265,9 +295,8 @@ module avc_mau_walk
   block_bits_t e_bytes;
 
   always_comb begin
-    seg_rem = walk_seg_bytes - seg_off_r;
-    e_fits = seg_rem <= SEG_W'(space);
-    e_len = e_fits ? SPAN_W'(seg_rem) : space;
+    e_fits = (SEG_W + 1)'(seg_off_r) + (SEG_W + 1)'(space) >= (SEG_W + 1)'(walk_seg_bytes);
+    e_len = e_fits ? SPAN_W'(walk_seg_bytes - seg_off_r) : space;
     e_misaligned = (seg_off_r == '0) && ((cur_addr_r[2:0] & walk_low_mask) != '0);
     e_access = cur_active_r && !e_misaligned;
     e_seg_last = !e_access || e_fits;
@@ -282,7 +311,7 @@ module avc_mau_walk
   logic   piece_continues;
   logic   last_elem;
 
-  assign last_elem = VL_W'(cur_elem_r) == walk_record.evl - VL_W'(1);
+  assign last_elem = VL_W'(cur_elem_r) + VL_W'(1) == walk_record.evl;
 
   always_comb begin
     piece = '0;
@@ -411,12 +440,14 @@ module avc_mau_walk
   // The select of the next record already lies behind the end-of-walk compare.
   logic start_ok;
   logic [NUM_RECORDS-1:0] has_elements;
+  logic [NUM_RECORDS-1:0] has_two_elements;
   logic [VL_W-1:0] record_span[NUM_RECORDS];
 
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
       has_elements[r] = VL_W'(i_rec[r].vstart) < i_rec[r].evl;
-      record_span[r]  = i_rec[r].evl - VL_W'(i_rec[r].vstart);
+      has_two_elements[r] = VL_W'(i_rec[r].vstart) + VL_W'(1) < i_rec[r].evl;
+      record_span[r] = i_rec[r].evl - VL_W'(i_rec[r].vstart);
     end
   end
 
@@ -497,21 +528,38 @@ module avc_mau_walk
     seg_aligned = SEG_VEC_W'(segment_starts(nf_m1, eew)) << base_offset;
   end
 
-  logic [ALIGNED_W:0] seg_aligned_view;
+  // Find the segment starts of the first word
+  // The byte at the block offset of record.start is a segment start, so the
+  // word is a start pattern around that offset, clipped to the bytes of the
+  // vector. It is kept off the vector shift and its word select, which missed
+  // the cycle behind the record select.
+  logic [OFFSET_W:0] prep_reach;
   block_edge_t first_seg_word;
 
-  assign seg_aligned_view = {1'b0, seg_aligned};
+  assign prep_reach = (OFFSET_W + 1)'(walk_record.start[BLOCK_W-1:0]) + (OFFSET_W + 1)'(BYTES_MAX)
+      - (OFFSET_W + 1)'(prep_offset_r);
 
   always_comb begin
-    first_seg_word = '0;
-    for (int w = 0; w < WORDS; w++) begin
-      if (first_word == WORD_W'(w)) first_seg_word = seg_aligned_view[w*BLOCK_BYTES+:BLOCK_BYTES+1];
+    logic [3*BLOCK_BYTES:0] spread;
+    logic [BLOCK_W-1:0] walk_offset;
+    logic keep;
+    spread = (3 * BLOCK_BYTES + 1)'(offset_starts(nf_m1, eew)) << record.start[BLOCK_W-1:0];
+    walk_offset = walk_record.start[BLOCK_W-1:0];
+    for (int k = 0; k <= BLOCK_BYTES; k++) begin
+      if (fresh) begin
+        keep = k >= int'(record.start[BLOCK_W-1:0]);
+      end else begin
+        keep = (OFFSET_W + 1)'(k) + (OFFSET_W + 1)'(prep_offset_r) >= (OFFSET_W + 1)'(walk_offset)
+            && (OFFSET_W + 1)'(k) <= prep_reach;
+      end
+      first_seg_word[k] = spread[BLOCK_BYTES+k] && keep;
     end
   end
 
   // Walk strided and indexed elements
   logic gen_first_r;
   vaddr_t elem_addr_r;
+  vaddr_t stride_r;
   logic idx_valid_r;
   rec_idx_t idx_rec_r;
   logic [ELEM_W-1:0] idx_elem_r;
@@ -536,11 +584,18 @@ module avc_mau_walk
 
   // Find the element of the next address
   // The walking record steps its own counter. The next record starts at
-  // vstart, or one past it when its first index is already held.
+  // vstart, or one past it when its first index is already held. Its compare
+  // with evl comes from the per-record compares, and the element after this
+  // one is formed beside it, so that no adder follows the record select or
+  // the fetch decision.
+  logic [VL_W-1:0] gen_elem_after;
+
   always_comb begin
     idx_next   = fresh && idx_valid_r && (idx_rec_r == rec_sel);
     gen_elem   = fresh ? vstart_wide + VL_W'(idx_next) : gen_elem_r;
-    gen_left   = gen_elem < record.evl;
+    gen_elem_after = fresh ? vstart_wide + VL_W'(idx_next) + VL_W'(1) : gen_elem_r + VL_W'(1);
+    if (fresh) gen_left = idx_next ? has_two_elements[rec_sel] : has_elements[rec_sel];
+    else gen_left = gen_elem_r < walk_record.evl;
     gen_active = !record.masked || i_mask[gen_elem[ELEM_W-1:0]];
     need_new   = !cur_valid_r || start_walk || (accept && e_seg_last);
   end
@@ -578,44 +633,107 @@ module avc_mau_walk
   vaddr_t new_addr;
   logic cursor_load;
 
-  // Step to the next block with a prefix of carries
-  // Each bit flips when every bit below it is set, computed in parallel,
-  // because a rippled increment missed the cycle behind the cursor mux.
-  // The prefix is built level by level, because synthesis otherwise shares
-  // the terms as one serial chain.
-  localparam int PREFIX_LEVELS = $clog2(BLOCK_ADDR_W);
+  // Step to the next block with registered group flags
+  // Synthesis turned every prefix of the block address into one serial chain
+  // behind the cursor mux, so the carry above bit 31 comes from a flag per
+  // group of eight bits, loaded with the cursor, that says the group is all
+  // ones. The flags start above the low 16 bits that the proofs' induction
+  // invariants tie to the record start, because no invariant covers them.
+  localparam int LOW_BITS = 32 - BLOCK_W;
+  localparam int CARRY_GROUP_W = 8;
+  localparam int CARRY_GROUPS = (BLOCK_ADDR_W - LOW_BITS) / CARRY_GROUP_W;
+  localparam int FLAGS = CARRY_GROUPS - 1;
 
+  typedef logic [FLAGS-1:0] group_flags_t;
+
+  // Flag the groups of a block address that are all ones
+  function automatic group_flags_t group_ones(logic [BLOCK_ADDR_W-1:0] block);
+    group_flags_t ones;
+    for (int g = 0; g < FLAGS; g++) ones[g] = &block[LOW_BITS+g*CARRY_GROUP_W+:CARRY_GROUP_W];
+    return ones;
+  endfunction
+
+  group_flags_t cur_group_ones_r;
+  group_flags_t step_group_ones;
   logic [BLOCK_ADDR_W-1:0] carry_in;
-  logic [BLOCK_ADDR_W-1:0] ones_below[PREFIX_LEVELS+1];
 
   always_comb begin
-    ones_below[0] = cur_addr_r[VA_W-1:BLOCK_W];
-    for (int level = 0; level < PREFIX_LEVELS; level++) begin
-      for (int k = 0; k < BLOCK_ADDR_W; k++) begin
-        if (k >= (1 << level)) begin
-          ones_below[level+1][k] = ones_below[level][k] & ones_below[level][k-(1<<level)];
-        end else begin
-          ones_below[level+1][k] = ones_below[level][k];
-        end
+    logic [BLOCK_ADDR_W-1:0] block;
+    logic [CARRY_GROUPS-1:0] group_carry;
+    logic [CARRY_GROUP_W-1:0] bits;
+    block = cur_addr_r[VA_W-1:BLOCK_W];
+    for (int k = 0; k < LOW_BITS; k++) begin
+      carry_in[k] = &(block[LOW_BITS-1:0] | ~LOW_BITS'((33'd1 << k) - 33'd1));
+    end
+    for (int g = 0; g < CARRY_GROUPS; g++) begin
+      group_carry[g] = &block[LOW_BITS-1:0]
+          && &(cur_group_ones_r | ~group_flags_t'((33'd1 << g) - 33'd1));
+      bits = block[LOW_BITS+g*CARRY_GROUP_W+:CARRY_GROUP_W];
+      for (int k = 0; k < CARRY_GROUP_W; k++) begin
+        carry_in[LOW_BITS+g*CARRY_GROUP_W+k] = group_carry[g]
+            && &(bits | ~CARRY_GROUP_W'((33'd1 << k) - 33'd1));
+      end
+
+      // Flag a group that the carry takes from all ones but bit 0 to all ones
+      if (g < FLAGS) begin
+        step_group_ones[g] = group_carry[g] ? (&bits[CARRY_GROUP_W-1:1] && !bits[0])
+            : cur_group_ones_r[g];
       end
     end
-    carry_in = {ones_below[PREFIX_LEVELS][BLOCK_ADDR_W-2:0], 1'b1};
   end
 
   assign next_block = {cur_addr_r[VA_W-1:BLOCK_W] ^ carry_in, BLOCK_W'(0)};
+
   // Add the stride to the previous element, or the index to the base
   vaddr_t stride_addr;
   vaddr_t index_addr;
 
-  assign stride_addr = elem_addr_r + walk_record.stride;
-  assign index_addr = idx_base_r + idx_value_r;
+  // Add in three parts, each upper part formed for both carries
+  // Synthesis builds a 64-bit add just fast enough for its own estimate,
+  // which left the cursor loads with no margin in the timing report. Parts of
+  // 22 bits fit with room even as ripple chains.
+  localparam int PART_W = 22;
+  localparam int TOP_W = VA_W - 2 * PART_W;
+
+  function automatic vaddr_t add_parts(vaddr_t a, vaddr_t b);
+    logic [PART_W:0] low;
+    logic [PART_W:0] middle;
+    logic [PART_W:0] middle_carry;
+    logic [TOP_W-1:0] top;
+    logic [TOP_W-1:0] top_carry;
+    logic [PART_W:0] middle_sum;
+
+    // Add each part
+    // The carry-in sums are written as a - ~b, so that synthesis does not build
+    // them as an increment behind a + b.
+    low = (PART_W + 1)'(a[PART_W-1:0]) + (PART_W + 1)'(b[PART_W-1:0]);
+    middle = (PART_W + 1)'(a[2*PART_W-1:PART_W]) + (PART_W + 1)'(b[2*PART_W-1:PART_W]);
+    middle_carry = {1'b0, a[2*PART_W-1:PART_W]} - {1'b1, ~b[2*PART_W-1:PART_W]};
+    top = a[VA_W-1:2*PART_W] + b[VA_W-1:2*PART_W];
+    top_carry = a[VA_W-1:2*PART_W] - ~b[VA_W-1:2*PART_W];
+
+    // Select by the carries
+    middle_sum = low[PART_W] ? middle_carry : middle;
+    return {middle_sum[PART_W] ? top_carry : top, middle_sum[PART_W-1:0], low[PART_W-1:0]};
+  endfunction
+
+  assign stride_addr = add_parts(elem_addr_r, stride_r);
+  assign index_addr = add_parts(idx_base_r, idx_value_r);
   assign new_addr = consume ? index_addr : ((start_walk || gen_first_r) ? record.start : stride_addr);
+
+  // Flag the groups of each loaded address ahead of the late selects
+  group_flags_t start_group_ones;
+  group_flags_t new_group_ones;
+
+  assign start_group_ones = group_ones(record.start[VA_W-1:BLOCK_W]);
+  assign new_group_ones = consume ? group_ones(index_addr[VA_W-1:BLOCK_W])
+      : ((start_walk || gen_first_r) ? start_group_ones : group_ones(stride_addr[VA_W-1:BLOCK_W]));
   assign cursor_load = load_first || load_new || advance;
 
   logic cursor_gclk;
 
   avc_clock_gate #(
-      .FLOPS(VA_W + ELEM_W + FIELD_W + OFFSET_W + WORD_W + BLOCK_BYTES + 1 + 2 + SEG_W)
+      .FLOPS(VA_W + FLAGS + ELEM_W + FIELD_W + OFFSET_W + WORD_W + BLOCK_BYTES + 1 + 2 + SEG_W)
   ) u_cursor_gate (
       .i_clk    (i_clk),
       .i_enable (cursor_load),
@@ -626,6 +744,7 @@ module avc_mau_walk
   always_ff @(posedge cursor_gclk) begin
     if (load_first) begin
       cur_addr_r <= record.start;
+      cur_group_ones_r <= start_group_ones;
       cur_elem_r <= record.vstart;
       cur_field_r <= '0;
       rem_r <= total_bytes - first_offset;
@@ -633,27 +752,37 @@ module avc_mau_walk
       misaligned_r <= (record.start[2:0] & elem_low_mask) != '0;
     end else if (load_new) begin
       cur_addr_r <= new_addr;
+      cur_group_ones_r <= new_group_ones;
       cur_elem_r <= consume ? idx_elem_r : gen_elem[ELEM_W-1:0];
       seg_off_r <= '0;
       cur_active_r <= consume ? idx_active_r : gen_active;
     end else if (walk_contiguous) begin
       cur_addr_r <= next_block;
+      cur_group_ones_r <= step_group_ones;
       cur_elem_r <= cur_elem_r + ELEM_W'(c_count);
       cur_field_r <= c_next_field;
       rem_r <= rem_r - OFFSET_W'(space);
       word_r <= word_r + WORD_W'(1);
     end else begin
       cur_addr_r <= next_block;
-      seg_off_r  <= seg_off_r + SEG_W'(e_len);
+      cur_group_ones_r <= step_group_ones;
+      seg_off_r <= seg_off_r + SEG_W'(e_len);
     end
   end
 
   // Load the segment starts of the cursor's word
-  // A walk that holds a piece short of its last moves on in this word, and
-  // every other load of a contiguous cursor is its first. Selecting on that
-  // keeps the start decision off these 33 data selects.
+  // A contiguous walk that holds a piece short of its last moves on in this
+  // word, and every other load of a contiguous cursor is its first. Selecting
+  // on that keeps the start decision off these 33 data selects. The select
+  // reads the contiguous piece's own end, not piece.last, which also waits
+  // for the strided piece.
+  logic seg_word_step;
+
+  assign seg_word_step = busy_r && cur_valid_r && walk_contiguous && !c_last
+      && !(misaligned_r && c_any);
+
   always_ff @(posedge cursor_gclk) begin
-    seg_word_r <= (busy_r && cur_valid_r && !piece.last) ? seg_word_next : first_seg_word;
+    seg_word_r <= seg_word_step ? seg_word_next : first_seg_word;
   end
 
   // Hold the byte vectors of a contiguous access
@@ -718,6 +847,22 @@ module avc_mau_walk
     elem_addr_r <= new_addr;
   end
 
+  // Hold the walking record's stride
+  logic stride_gclk;
+
+  avc_clock_gate #(
+      .FLOPS(VA_W)
+  ) u_stride_gate (
+      .i_clk    (i_clk),
+      .i_enable (start_walk),
+      .i_test_en(i_test_en),
+      .o_gclk   (stride_gclk)
+  );
+
+  always_ff @(posedge stride_gclk) begin
+    stride_r <= record.stride;
+  end
+
   // Hold the fetched index
   logic idx_gclk;
 
@@ -770,7 +915,8 @@ module avc_mau_walk
       cur_valid_r <= load_first || load_new
           || (same_walk && cur_valid_r && (!accept || piece_continues));
       if (start_walk || walk_gen || fetch_own) begin
-        gen_elem_r <= gen_elem + VL_W'(walk_gen || start_gen || (fetch && (start_walk || fetch_own)));
+        gen_elem_r <= (walk_gen || start_gen || (fetch && (start_walk || fetch_own))) ? gen_elem_after
+            : gen_elem;
       end
       if (start_walk) begin
         gen_left_r <= (start_gen || fetch) ? start_left - VL_W'(1) : start_left;
@@ -792,9 +938,11 @@ module avc_mau_walk
 
   assign total_flops = UNGATED_FLOPS + u_cursor_gate.total_flops + u_act_gate.total_flops
       + u_seg_gate.total_flops + u_prep_gate.total_flops + u_elem_gate.total_flops
+      + u_stride_gate.total_flops
       + u_idx_gate.total_flops;
   assign enabled_flops = UNGATED_FLOPS + u_cursor_gate.enabled_flops + u_act_gate.enabled_flops
       + u_seg_gate.enabled_flops + u_prep_gate.enabled_flops + u_elem_gate.enabled_flops
+      + u_stride_gate.enabled_flops
       + u_idx_gate.enabled_flops;
 `endif
 
@@ -840,6 +988,10 @@ module avc_mau_walk
   a_piece_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_piece_valid && !walk_contiguous |-> int'(offset) + int'(e_len) <= BLOCK_BYTES);
+
+  a_group_ones_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> cur_group_ones_r == group_ones(cur_addr_r[VA_W-1:BLOCK_W]));
 
   a_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
