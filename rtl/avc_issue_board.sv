@@ -179,20 +179,24 @@ module avc_issue_board
   // Keep W of every entry
   // A stop lowers the end group at the end of its cycle, and the registers of the dropped
   // groups are cut from W one cycle later. They stay in W a cycle longer than needed, which
-  // can only hold a younger step back.
+  // can only hold a younger step back. A malformed entry holds W of its DST_STEP destination as
+  // it was dispatched until the entry leaves, through its reports and stops alike.
   reg_mask_t write_keep[NUM_ENTRIES];
   logic [NUM_ENTRIES-1:0] write_cut;
 
   for (genvar d = 0; d < NUM_ENTRIES; d++) begin : g_write
     logic gclk;
     logic enable;
+    logic held;
+
+    assign held = i_entry_shape[d].malformed && i_entry_shape[d].dst.kind == DST_STEP;
 
     always_comb begin
       write_keep[d] = range_write_regs(i_entry_shape[d], i_entry_end[d]);
-      write_cut[d]  = i_entry_valid[d] && (w_r[d] & ~write_keep[d]) != '0;
+      write_cut[d]  = i_entry_valid[d] && !held && (w_r[d] & ~write_keep[d]) != '0;
     end
 
-    assign enable = alloc_onehot[d] || cpl_clear[d] != '0 || write_cut[d];
+    assign enable = alloc_onehot[d] || (!held && cpl_clear[d] != '0) || write_cut[d];
 
     avc_clock_gate #(
         .FLOPS(NUM_REGS)
@@ -208,8 +212,6 @@ module avc_issue_board
     always_ff @(posedge gclk) begin
       if (alloc_onehot[d]) begin
         regs_r <= i_alloc_write_regs;
-      end else if (i_entry_shape[d].malformed) begin
-        regs_r <= regs_r & write_keep[d];
       end else begin
         regs_r <= regs_r & ~cpl_clear[d] & write_keep[d];
       end
@@ -500,7 +502,11 @@ module avc_issue_board
 
     a_write_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        settled |-> (w_r[d] & ~write_exact) == '0);
+        settled && !g_write[d].held |-> (w_r[d] & ~write_exact) == '0);
+
+    a_malformed_write_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        same_entry && g_write[d].held |-> w_r[d] == write_r);
   end
 `endif
 

@@ -11,15 +11,8 @@ module avc_issue_intake
     input logic        i_disp_valid,
     input issue_disp_t i_disp,
 
-    input logic                          i_kill_valid,
-    input logic        [NUM_ENTRIES-1:0] i_kill_mask,
-    // Only the tags, kinds and stop elements of the notices are read here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic                          i_ans_event_valid,
-    input answer_t                       i_ans_event,
-    input logic                          i_irq_accept_valid,
-    input irq_accept_t                   i_irq_accept,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                   i_kill_valid,
+    input logic [NUM_ENTRIES-1:0] i_kill_mask,
 
     output logic         o_alloc_valid,
     output vcu_tag_t     o_alloc_tag,
@@ -53,31 +46,28 @@ module avc_issue_intake
   localparam int STAGE_BITS = $bits(issue_disp_t) + $bits(decode_t);
 
   // Find the group range
-  // The range is worked out wide, so that a group past the eighth is seen before it is cut.
+  // The range is worked out wide and cut after group 7, the last group that the step port can
+  // name. A range that starts past group 7 has no steps, and so owes no operand reads.
   logic has_steps;
   logic [2:0] shift;
   wide_t first_wide;
   wide_t last_wide;
-  wide_t span;
-  logic range_bad;
   logic [GROUP_W-1:0] first_group;
   group_end_t end_group;
 
-  assign has_steps = VL_W'(i_disp.vstart) < i_disp.evl;
   assign shift = group_shift(i_disp.eew);
-  assign first_wide = has_steps ? wide_t'(i_disp.vstart) >> shift : '0;
-  assign last_wide = has_steps ? (wide_t'(i_disp.evl) - wide_t'(1)) >> shift : '0;
-  assign span = last_wide - first_wide;
-  assign range_bad = span >= wide_t'(MAX_GROUPS);
-  assign first_group = GROUP_W'(first_wide);
+  assign first_wide = wide_t'(i_disp.vstart) >> shift;
+  assign last_wide = (wide_t'(i_disp.evl) - wide_t'(1)) >> shift;
+  assign has_steps = VL_W'(i_disp.vstart) < i_disp.evl && first_wide < wide_t'(MAX_GROUPS);
+  assign first_group = has_steps ? GROUP_W'(first_wide) : '0;
 
   always_comb begin
     if (!has_steps) begin
       end_group = '0;
-    end else if (range_bad) begin
-      end_group = group_end_t'(first_group) + group_end_t'(MAX_GROUPS);
+    end else if (last_wide >= wide_t'(MAX_GROUPS)) begin
+      end_group = group_end_t'(MAX_GROUPS);
     end else begin
-      end_group = group_end_t'(first_group) + group_end_t'(span) + group_end_t'(1);
+      end_group = group_end_t'(last_wide) + group_end_t'(1);
     end
   end
 
@@ -117,13 +107,11 @@ module avc_issue_intake
   // Each operand's highest register offset is taken before the modulo, and the group range
   // before it is cut.
   function automatic wide_t top_offset(src_use_e kind, logic [COUNT_W-1:0] count,
-                                       logic [FIELD_W-1:0] nf_m1, wide_t last, wide_t index_last);
+                                       logic [FIELD_W-1:0] nf_m1, wide_t last);
     case (kind)
       SRC_STEP:   return (wide_t'(nf_m1) << count) + last;
       SRC_HALF:   return last >> 1;
       SRC_DOUBLE: return (last << 1) + wide_t'(1);
-      SRC_WHOLE:  return (wide_t'(1) << count) - wide_t'(1);
-      SRC_INDEX:  return index_last;
       default:    return '0;
     endcase
   endfunction
@@ -136,54 +124,54 @@ module avc_issue_intake
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Find a malformed shape
-  // A range that reaches past the eighth group cannot name its groups on the step port, so it
-  // is malformed even when no operand offset shows it.
+  // A range that reaches past group 7 cannot name its groups on the step port, so it is
+  // malformed even when no operand offset shows it. So is an index range of more than eight
+  // registers, of which only the first eight are read.
   function automatic logic shape_malformed(issue_disp_t disp);
-    logic  steps;
-    wide_t first;
-    wide_t last;
-    wide_t top;
-    logic  offset_bad;
-    steps = VL_W'(disp.vstart) < disp.evl;
-    first = wide_t'(disp.vstart) >> group_shift(disp.eew);
-    last = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.eew);
-    top = (disp.dst.kind == DST_STEP) ? top_offset(SRC_STEP, disp.dst.count, disp.nf_m1, last, '0) :
-        '0;
-    offset_bad = top >= wide_t'(GROUP_REGS);
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      top = top_offset(disp.src[s].kind, disp.src[s].count, disp.nf_m1, last, '0);
-      offset_bad |= disp.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
-          && top >= wide_t'(GROUP_REGS);
-    end
-    return steps && (last - first >= wide_t'(MAX_GROUPS) || last >= wide_t'(MAX_GROUPS)
-        || offset_bad);
-  endfunction
-
-  // Find a base that is not aligned, an operand past v31 or more than eight index registers
-  function automatic logic shape_misplaced(issue_disp_t disp);
     logic  steps;
     wide_t last;
     wide_t first_index;
     wide_t last_index;
     wide_t top;
-    logic  misplaced;
+    logic  offset_bad;
+    logic  index_bad;
     steps = VL_W'(disp.vstart) < disp.evl;
     last = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.eew);
-    top = (disp.dst.kind == DST_STEP) ? top_offset(SRC_STEP, disp.dst.count, disp.nf_m1, last, '0) :
-        '0;
-    misplaced = disp.dst.kind != DST_NONE && base_misaligned(disp.dst.base, disp.dst.count);
-    misplaced |= steps && wide_t'(disp.dst.base) + top >= wide_t'(NUM_REGS);
+    top = (disp.dst.kind == DST_STEP) ? top_offset(SRC_STEP, disp.dst.count, disp.nf_m1, last) : '0;
+    offset_bad = top >= wide_t'(GROUP_REGS);
+    index_bad = 1'b0;
     for (int s = 0; s < NUM_SRCS; s++) begin
       first_index = wide_t'(disp.vstart) >> group_shift(disp.src[s].eew);
       last_index = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.src[s].eew);
-      top = top_offset(disp.src[s].kind, disp.src[s].count, disp.nf_m1, last, last_index);
-      misplaced |= disp.src[s].kind != SRC_NONE && base_misaligned(
+      top = top_offset(disp.src[s].kind, disp.src[s].count, disp.nf_m1, last);
+      offset_bad |= disp.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
+          && top >= wide_t'(GROUP_REGS);
+      index_bad |= disp.src[s].kind == SRC_INDEX && last_index - first_index >= wide_t'(GROUP_REGS);
+    end
+    return steps && (last >= wide_t'(MAX_GROUPS) || offset_bad || index_bad);
+  endfunction
+
+  // Find a base that is not aligned or an operand past v31
+  // An operand runs past v31 when its base plus its declared registers, nf*G for a per-step
+  // operand, exceeds the register count.
+  function automatic wide_t declared_regs(logic per_step, logic [COUNT_W-1:0] count,
+                                          logic [FIELD_W-1:0] nf_m1);
+    return per_step ? (wide_t'(nf_m1) + wide_t'(1)) << count : wide_t'(1) << count;
+  endfunction
+
+  function automatic logic shape_misplaced(issue_disp_t disp);
+    logic  misplaced;
+    wide_t last_reg;
+    last_reg = wide_t'(disp.dst.base) +
+        declared_regs(disp.dst.kind == DST_STEP, disp.dst.count, disp.nf_m1);
+    misplaced = disp.dst.kind != DST_NONE &&
+        (base_misaligned(disp.dst.base, disp.dst.count) || last_reg > wide_t'(NUM_REGS));
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      last_reg = wide_t'(disp.src[s].base) +
+          declared_regs(disp.src[s].kind == SRC_STEP, disp.src[s].count, disp.nf_m1);
+      misplaced |= disp.src[s].kind != SRC_NONE && (base_misaligned(
           disp.src[s].base, disp.src[s].count
-      );
-      misplaced |= steps && disp.src[s].kind != SRC_NONE
-          && wide_t'(disp.src[s].base) + top >= wide_t'(NUM_REGS);
-      misplaced |= steps && disp.src[s].kind == SRC_INDEX
-          && last_index - first_index >= wide_t'(GROUP_REGS);
+      ) || last_reg > wide_t'(NUM_REGS));
     end
     return misplaced;
   endfunction
@@ -254,19 +242,10 @@ module avc_issue_intake
     o_alloc_shape.first_group = decode_r.first_group;
   end
 
-  // Apply a stop that names the staged instruction
-  stop_t stage_stop;
-
-  assign stage_stop = notice_stop(
-      i_ans_event_valid, i_ans_event, i_irq_accept_valid, i_irq_accept, stage_r.tag
-  );
-
-  always_comb begin
-    o_alloc_end = decode_r.end_group;
-    if (stage_stop.valid) begin
-      o_alloc_end = stop_end_group(o_alloc_shape, decode_r.end_group, stage_stop.elem);
-    end
-  end
+  // Ignore a stop that names the staged instruction
+  // The VCU stops only an instruction that it dispatched at least two cycles before, so the
+  // entry joins with its whole group range.
+  assign o_alloc_end = decode_r.end_group;
 
   // Join the table unless killed
   logic killed;
@@ -274,12 +253,7 @@ module avc_issue_intake
   assign killed = i_kill_valid && i_kill_mask[stage_r.tag];
   assign o_alloc_valid = stage_valid_r && i_rst_n && !killed;
   assign o_alloc_tag = stage_r.tag;
-
-  // Take W from the group range before the stop. A stop of the staged instruction would put
-  // the notice in front of the scoreboard's W write, so the registers that it drops leave W a
-  // cycle later, when the scoreboard cuts W to the entry's lowered end. A larger W can only
-  // hold a younger step back.
-  assign o_alloc_write_regs = range_write_regs(o_alloc_shape, decode_r.end_group);
+  assign o_alloc_write_regs = range_write_regs(o_alloc_shape, o_alloc_end);
   assign o_alloc_job_valid = o_alloc_valid && decode_r.owes_beats;
 
   // Name the registers that the operand reads will read
@@ -341,7 +315,7 @@ module avc_issue_intake
   a_end_within_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_valid |-> o_alloc_end >= group_end_t'(decode_r.first_group)
-      && o_alloc_end <= group_end_t'(decode_r.first_group) + group_end_t'(MAX_GROUPS));
+      && o_alloc_end <= group_end_t'(MAX_GROUPS));
 
   a_no_steps_no_regs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
