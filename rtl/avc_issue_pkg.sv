@@ -304,7 +304,7 @@ package avc_issue_pkg;
   endfunction
 
   // Registers still read by the steps from position from to the end group
-  // A malformed shape holds all eight offsets of each operand.
+  // A malformed shape holds all eight offsets of each per-step and whole-group source.
   function automatic reg_mask_t range_read_regs(issue_shape_t shape, step_pos_t from,
                                                 group_end_t end_group);
     reg_mask_t regs;
@@ -327,7 +327,8 @@ package avc_issue_pkg;
         SRC_FIRST: pattern[0] = any_step && from.group == group_end_t'(shape.first_group) && from.field == '0;
         default:   pattern = pattern;
       endcase
-      if (shape.malformed && any_step && shape.src[s].kind != SRC_NONE && shape.src[s].kind != SRC_INDEX) begin
+      if (shape.malformed && any_step
+          && shape.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE, SRC_WHOLE}) begin
         pattern = '1;
       end
       regs |= place_regs(pattern, shape.src[s].base);
@@ -377,18 +378,18 @@ package avc_issue_pkg;
     return stop;
   endfunction
 
-  // End group after a stop at an element: groups whose first element is below it stay
+  // End group after a stop at an element: groups whose first element g*E is below it stay
   function automatic group_end_t stop_end_group(issue_shape_t shape, group_end_t end_group,
                                                 logic [VL_W-1:0] elem);
     logic [VL_W-1:0] whole_groups;
     logic part_group;
     logic [VL_W:0] ceil_group;
-    if (elem <= VL_W'(shape.vstart)) return group_end_t'(shape.first_group);
 
     // Round up by the low bits instead of an add across the element
     whole_groups = elem >> group_shift(shape.eew);
     part_group = (elem & VL_W'((1 << group_shift(shape.eew)) - 1)) != '0;
     ceil_group = (VL_W + 1)'(whole_groups) + (VL_W + 1)'(part_group);
+    if (ceil_group <= (VL_W + 1)'(shape.first_group)) return group_end_t'(shape.first_group);
     return (ceil_group < (VL_W + 1)'(end_group)) ? group_end_t'(ceil_group) : end_group;
   endfunction
 
