@@ -259,7 +259,7 @@ module avc_issue_board
   // The register takes R at the position after a step taken in this cycle, else at the table's
   // accept position, so a stop reaches it one cycle late and only holds younger steps longer.
   // A new entry starts with every register, because no younger entry looks at it before the
-  // next cycle, and the end group of a dispatch stopped in its alloc cycle arrives late.
+  // next cycle.
   reg_mask_t step_read_r[NUM_ENTRIES];
   reg_mask_t opnd_read_r[NUM_ENTRIES];
 

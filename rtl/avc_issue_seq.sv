@@ -87,20 +87,21 @@ module avc_issue_seq
   endfunction
 
   // Find the entries that keep steps after this cycle
-  // A stop lowers the end group below a position exactly when the position's first element is at
-  // or above the stop.
+  // A stop drops a group exactly when the group's first element g*E is at or above it. The compare
+  // takes g*E and not the step's first element, so a first group that starts below vstart keeps
+  // its step under a stop at vstart, as stop_end_group does.
   always_comb begin
     for (int d = 0; d < NUM_ENTRIES; d++) begin
       group_end_t next_group;
-      logic [ELEM_W-1:0] form_lo;
-      logic [ELEM_W-1:0] next_lo;
+      logic [VL_W-1:0] form_start;
+      logic [VL_W-1:0] next_start;
       next_group = step_next(i_entry_form[d], i_entry_shape[d].nf_m1).group;
-      form_lo = step_elem_lo(i_entry_shape[d], i_entry_form[d].group[GROUP_W-1:0]);
-      next_lo = step_elem_lo(i_entry_shape[d], next_group[GROUP_W-1:0]);
+      form_start = VL_W'(i_entry_form[d].group) << group_shift(i_entry_shape[d].eew);
+      next_start = VL_W'(next_group) << group_shift(i_entry_shape[d].eew);
       stays[d] = pending[d] && !i_entry_cut[d]
-          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= VL_W'(form_lo));
+          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= form_start);
       advances[d] = pending[d] && !i_entry_cut[d] && next_group < i_entry_end[d]
-          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= VL_W'(next_lo));
+          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= next_start);
     end
   end
 
@@ -213,10 +214,11 @@ module avc_issue_seq
 
   // Decide the take, the drop and the load
   // A step that is dropped frees the issue register in its cycle, like a taken one. The head's
-  // bit of stays is low when the head is cut or stopped at or below its candidate, which is then
-  // not loaded.
+  // bit of stays is low when the head is cut or stopped at or below its candidate's group, which
+  // is then not loaded.
   logic valid_r;
   issue_step_t step_r;
+  logic [VL_W-1:0] step_start_r;
   logic take;
   logic drop;
   logic room;
@@ -224,7 +226,7 @@ module avc_issue_seq
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
   assign drop = valid_r && (i_entry_cut[step_r.tag] || (i_entry_stop[step_r.tag].valid
-      && i_entry_stop[step_r.tag].elem <= VL_W'(step_r.elem_lo)));
+      && i_entry_stop[step_r.tag].elem <= step_start_r));
   assign room = !valid_r || take || drop;
   assign load = i_rst_n && room && (stays & head_r) != '0 && !i_cand_hold;
 
@@ -233,11 +235,11 @@ module avc_issue_seq
   assign o_take_valid = take;
   assign o_take_tag = step_r.tag;
 
-  // Hold the presented step
+  // Hold the presented step and its group's first element
   logic step_gclk;
 
   avc_clock_gate #(
-      .FLOPS($bits(issue_step_t))
+      .FLOPS($bits(issue_step_t) + VL_W)
   ) u_step_gate (
       .i_clk    (i_clk),
       .i_enable (load),
@@ -246,7 +248,8 @@ module avc_issue_seq
   );
 
   always_ff @(posedge step_gclk) begin
-    step_r <= cand;
+    step_r       <= cand;
+    step_start_r <= VL_W'(pos.group) << group_shift(shape.eew);
   end
 
   always_ff @(posedge i_clk) begin
@@ -305,6 +308,12 @@ module avc_issue_seq
   a_step_of_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step_valid |-> i_entry_valid[o_step.tag] && i_entry_shape[o_step.tag].fu == FU);
+
+  a_step_start_of_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_step_valid |-> step_start_r == VL_W'(step_r.group) << group_shift(
+      i_entry_shape[o_step.tag].eew
+  ));
 
   a_step_at_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
