@@ -36,17 +36,21 @@ module avc_issue_operand
 );
 
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
-  localparam int BEAT_PTR_W = $clog2(BEAT_DEPTH);
+  localparam int BEAT_SLOT_W = $clog2(BEAT_DEPTH);
+  localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int JOB_BITS = $bits(issue_job_t);
   localparam int BEAT_BITS = $bits(avc_mau_pkg::mau_operand_t);
   localparam int JOB_CTRL_BITS = 2 * JOB_DEPTH + 2 * (JOB_PTR_W + 1) + 2 + GROUP_W;
-  localparam int BEAT_CTRL_BITS = 2 * BEAT_DEPTH + 2 * (BEAT_PTR_W + 1) + 2 + TAG_W;
+  localparam int BEAT_CTRL_BITS = 2 * BEAT_DEPTH + BEAT_SLOT_W + BEAT_COUNT_W + 2 + TAG_W;
 
-  // Pointers carry a wrap bit, so a full ring and an empty one differ
+  // Ring pointers
+  // The job pointers carry a wrap bit, so that a full ring and an empty one differ. The beat
+  // ring has three slots, so it keeps a head slot and a count instead.
   typedef logic [JOB_PTR_W:0] job_ptr_t;
   typedef logic [JOB_PTR_W-1:0] job_slot_t;
-  typedef logic [BEAT_PTR_W:0] beat_ptr_t;
-  typedef logic [BEAT_PTR_W-1:0] beat_slot_t;
+  typedef logic [BEAT_SLOT_W-1:0] beat_slot_t;
+  typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
+  typedef logic [BEAT_DEPTH-1:0] beat_mask_t;
 
   // Job ring
   job_ptr_t job_head_r;
@@ -66,11 +70,19 @@ module avc_issue_operand
   vcu_tag_t flight_tag_r;
 
   // Beat ring
-  beat_ptr_t beat_head_r;
-  beat_ptr_t beat_tail_r;
-  logic [BEAT_DEPTH-1:0] beat_valid_r;
-  logic [BEAT_DEPTH-1:0] beat_live_r;
+  beat_slot_t beat_head_r;
+  beat_count_t beat_count_r;
+  beat_mask_t beat_valid_r;
+  beat_mask_t beat_live_r;
   avc_mau_pkg::mau_operand_t beat_r[BEAT_DEPTH];
+
+  // Step a beat slot around the ring
+  function automatic beat_slot_t beat_slot_add(beat_slot_t slot, beat_count_t steps);
+    int sum;
+    sum = int'(slot) + int'(steps);
+    if (sum >= BEAT_DEPTH) sum -= BEAT_DEPTH;
+    return beat_slot_t'(sum);
+  endfunction
 
   // Apply the retire records and kills to the jobs
   // A retire record clears the live bit of its tag's job, whose reads continue. A cut without
@@ -129,25 +141,13 @@ module avc_issue_operand
   assign o_read_cand_live = head_live;
   assign o_read_cand_reg = read_reg;
 
-  // Count the beat slots, with the read in flight and a beat leaving now
-  // A read is made only when its data will find a free slot even if no beat leaves in the next
-  // cycle. Counting the beat that leaves in this cycle keeps one beat a cycle flowing with two
-  // slots, at the cost of a path from the ready input to the read.
-  beat_ptr_t beat_count;
-  beat_slot_t beat_head_slot;
-  logic beat_hole;
-  logic beat_take;
-  logic beat_leave;
+  // Count the beat slots taken, with the read in flight
+  // The count is the one at the start of the cycle, and a beat that leaves in this cycle is not
+  // counted, so the MAU's ready never reaches the read. With three slots one beat a cycle still
+  // flows: one beat presented, one read in flight and one read now.
   logic room;
 
-  assign beat_count = beat_tail_r - beat_head_r;
-  assign beat_head_slot = beat_head_r[BEAT_PTR_W-1:0];
-  assign beat_hole = beat_count != '0 && !beat_valid_r[beat_head_slot];
-  assign o_opnd_valid = i_rst_n && beat_valid_r[beat_head_slot];
-  assign o_opnd = beat_r[beat_head_slot];
-  assign beat_take = o_opnd_valid && i_opnd_ready;
-  assign beat_leave = beat_take || beat_hole;
-  assign room = int'(beat_count) + int'(flight_valid_r) < BEAT_DEPTH + int'(beat_leave);
+  assign room = int'(beat_count_r) + int'(flight_valid_r) < BEAT_DEPTH;
 
   // Make the read
   // The board's hold counts only while the job's entry is in the block. No read is reported to
@@ -279,8 +279,8 @@ module avc_issue_operand
 
   // Apply the retire records and kills to the read in flight and the beats
   logic flight_kill;
-  logic [BEAT_DEPTH-1:0] beat_free;
-  logic [BEAT_DEPTH-1:0] beat_kill;
+  beat_mask_t beat_free;
+  beat_mask_t beat_kill;
 
   assign flight_kill = flight_valid_r && flight_live_r && i_entry_cut[flight_tag_r]
       && !i_entry_free[flight_tag_r];
@@ -293,24 +293,39 @@ module avc_issue_operand
     end
   end
 
-  // Pop the head beat when it is taken, a hole or killed
-  // A killed beat can still be taken in the broadcast cycle, and the MAU drops it.
-  logic beat_pop;
-  beat_slot_t beat_last_slot;
-  logic [BEAT_DEPTH-1:0] beat_head_onehot;
-
-  assign beat_pop = beat_leave || beat_kill[beat_head_slot];
-  assign beat_last_slot = beat_tail_r[BEAT_PTR_W-1:0] - beat_slot_t'(1);
+  // Present the head beat
+  // The slots are selected one-hot, because a two-bit slot number also names a fourth slot.
+  beat_mask_t beat_head_onehot;
+  logic beat_head_valid;
+  logic beat_take;
 
   always_comb begin
-    for (int e = 0; e < BEAT_DEPTH; e++) beat_head_onehot[e] = beat_head_slot == beat_slot_t'(e);
+    o_opnd = '0;
+    for (int e = 0; e < BEAT_DEPTH; e++) begin
+      beat_head_onehot[e] = beat_head_r == beat_slot_t'(e);
+      if (beat_head_onehot[e]) o_opnd |= beat_r[e];
+    end
   end
 
-  // Roll the beat tail back over killed beats at the young end
-  logic [BEAT_DEPTH-1:0] beat_kill_rest;
+  assign beat_head_valid = (beat_valid_r & beat_head_onehot) != '0;
+  assign o_opnd_valid = i_rst_n && beat_head_valid;
+  assign beat_take = o_opnd_valid && i_opnd_ready;
+
+  // Pop the head beat when it is taken, a hole or killed
+  // A killed beat can still be taken in the broadcast cycle, and the MAU drops it.
+  logic beat_hole;
+  logic beat_pop;
+  beat_slot_t beat_last_slot;
+
+  assign beat_hole = beat_count_r != '0 && !beat_head_valid;
+  assign beat_pop = beat_take || beat_hole || (beat_kill & beat_head_onehot) != '0;
+  assign beat_last_slot = beat_slot_add(beat_head_r, beat_count_r - beat_count_t'(1));
+
+  // Roll the beat count back over killed beats at the young end
+  beat_mask_t beat_kill_rest;
   logic beat_kill_suffix;
-  beat_ptr_t beat_kill_count;
-  beat_ptr_t beat_tail_cut;
+  beat_count_t beat_kill_count;
+  beat_count_t beat_count_cut;
 
   always_comb begin
     beat_kill_rest   = beat_kill & ~beat_head_onehot;
@@ -321,19 +336,19 @@ module avc_issue_operand
           && !beat_kill_rest[(e+1)%BEAT_DEPTH]) begin
         beat_kill_suffix = 1'b0;
       end
-      beat_kill_count += beat_ptr_t'(beat_kill_rest[e]);
+      beat_kill_count += beat_count_t'(beat_kill_rest[e]);
     end
   end
 
-  assign beat_tail_cut = beat_kill_suffix ? beat_tail_r - beat_kill_count : beat_tail_r;
+  assign beat_count_cut = beat_kill_suffix ? beat_count_r - beat_kill_count : beat_count_r;
 
-  // Write the returned data into the tail slot
+  // Write the returned data behind the last beat
   logic beat_write;
   beat_slot_t write_slot;
-  logic [BEAT_DEPTH-1:0] write_onehot;
+  beat_mask_t write_onehot;
 
   assign beat_write = flight_valid_r && !flight_kill;
-  assign write_slot = beat_tail_cut[BEAT_PTR_W-1:0];
+  assign write_slot = beat_slot_add(beat_head_r, beat_count_cut);
 
   always_comb begin
     for (int e = 0; e < BEAT_DEPTH; e++) begin
@@ -365,12 +380,15 @@ module avc_issue_operand
   // Update the beat ring and the read in flight
   // A read of a job killed in this cycle is made but leaves nothing in flight.
   logic beat_gclk;
+  beat_mask_t beat_popped;
+
+  assign beat_popped = beat_head_onehot & {BEAT_DEPTH{beat_pop}};
 
   avc_clock_gate #(
       .FLOPS(BEAT_CTRL_BITS)
   ) u_beat_gate (
       .i_clk    (i_clk),
-      .i_enable (!i_rst_n || read || flight_valid_r || beat_count != '0),
+      .i_enable (!i_rst_n || read || flight_valid_r || beat_count_r != '0),
       .i_test_en(i_test_en),
       .o_gclk   (beat_gclk)
   );
@@ -378,19 +396,17 @@ module avc_issue_operand
   always_ff @(posedge beat_gclk) begin
     if (!i_rst_n) begin
       beat_head_r <= '0;
-      beat_tail_r <= '0;
+      beat_count_r <= '0;
       beat_valid_r <= '0;
       beat_live_r <= '0;
       flight_valid_r <= 1'b0;
       flight_live_r <= 1'b0;
       flight_tag_r <= '0;
     end else begin
-      beat_head_r <= beat_head_r + beat_ptr_t'(beat_pop);
-      beat_tail_r <= beat_tail_cut + beat_ptr_t'(beat_write);
-      beat_valid_r <= (beat_valid_r & ~beat_kill & ~(beat_head_onehot & {BEAT_DEPTH{beat_pop}}))
-          | write_onehot;
-      beat_live_r <= (beat_live_r & beat_valid_r & ~beat_free & ~beat_kill
-          & ~(beat_head_onehot & {BEAT_DEPTH{beat_pop}}))
+      beat_head_r <= beat_pop ? beat_slot_add(beat_head_r, beat_count_t'(1)) : beat_head_r;
+      beat_count_r <= beat_count_cut - beat_count_t'(beat_pop) + beat_count_t'(beat_write);
+      beat_valid_r <= (beat_valid_r & ~beat_kill & ~beat_popped) | write_onehot;
+      beat_live_r <= (beat_live_r & beat_valid_r & ~beat_free & ~beat_kill & ~beat_popped)
           | (write_onehot & {BEAT_DEPTH{flight_live_r && !i_entry_free[flight_tag_r]}});
       flight_valid_r <= read && !job_kill[job_head_slot];
       flight_live_r <= head_live && !job_free[job_head_slot];
@@ -484,12 +500,12 @@ module avc_issue_operand
   assign read_killed = tag_dead_r[head_job.tag]
       && dead_gen_r[head_job.tag] == job_gen_r[job_head_slot];
   assign beat_killed = tag_dead_r[o_opnd.tag]
-      && dead_gen_r[o_opnd.tag] == beat_gen_r[beat_head_slot];
+      && dead_gen_r[o_opnd.tag] == beat_gen_r[beat_head_r];
   assign data_killed = tag_dead_r[flight_tag_r] && dead_gen_r[flight_tag_r] == flight_gen_r;
 
-  // Find the slots between each ring's pointers
+  // Find the slots inside each ring
   logic [JOB_DEPTH-1:0] job_inside;
-  logic [BEAT_DEPTH-1:0] beat_inside;
+  beat_mask_t beat_inside;
   logic [NUM_ENTRIES-1:0] live_tags;
   logic live_tag_twice;
 
@@ -506,9 +522,10 @@ module avc_issue_operand
       end
     end
     for (int e = 0; e < BEAT_DEPTH; e++) begin
-      beat_slot_t beat_offset;
-      beat_offset = beat_slot_t'(e) - beat_head_slot;
-      beat_inside[e] = beat_ptr_t'(beat_offset) < beat_count;
+      int beat_offset;
+      beat_offset = e - int'(beat_head_r);
+      if (beat_offset < 0) beat_offset += BEAT_DEPTH;
+      beat_inside[e] = beat_offset < int'(beat_count_r);
     end
   end
 
@@ -517,7 +534,7 @@ module avc_issue_operand
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_opnd_valid && !i_opnd_ready && !beat_kill[beat_head_slot] |=> o_opnd_valid && $stable(
+      o_opnd_valid && !i_opnd_ready && (beat_kill & beat_head_onehot) == '0 |=> o_opnd_valid && $stable(
       o_opnd
   ));
 
@@ -532,13 +549,11 @@ module avc_issue_operand
 
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_write |-> beat_tail_cut - (beat_head_r + beat_ptr_t'(beat_pop))
-      < beat_ptr_t'(BEAT_DEPTH));
+      beat_write |-> int'(beat_count_cut) < BEAT_DEPTH);
 
   a_beats_within_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_count <= beat_ptr_t'(BEAT_DEPTH)
-      && int'(beat_count) + int'(flight_valid_r) <= BEAT_DEPTH);
+      int'(beat_head_r) < BEAT_DEPTH && int'(beat_count_r) + int'(flight_valid_r) <= BEAT_DEPTH);
 
   a_beat_slots_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,7 +14,7 @@ package avc_issue_pkg;
   localparam int NUM_SRCS = 3;
   localparam int GROUP_REGS = 8;
   localparam int JOB_DEPTH = 2 * NUM_ENTRIES;
-  localparam int BEAT_DEPTH = 2;
+  localparam int BEAT_DEPTH = 3;
 
   // Derived widths
   localparam int REG_W = $clog2(NUM_REGS);
