@@ -11,6 +11,11 @@ module avc_issue_operand
     input logic       i_alloc_job_valid,
     input issue_job_t i_alloc_job,
 
+    input logic                   i_kill_valid,
+    input logic [NUM_ENTRIES-1:0] i_kill_mask,
+    input logic                   i_ret_valid,
+    input vcu_tag_t               i_ret_tag,
+
     input logic [NUM_ENTRIES-1:0] i_entry_cut,
     input logic [NUM_ENTRIES-1:0] i_entry_free,
 
@@ -40,7 +45,7 @@ module avc_issue_operand
   localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int JOB_BITS = $bits(issue_job_t);
   localparam int BEAT_BITS = $bits(avc_mau_pkg::mau_operand_t);
-  localparam int JOB_CTRL_BITS = 2 * JOB_DEPTH + 2 * (JOB_PTR_W + 1) + 2 + GROUP_W;
+  localparam int JOB_CTRL_BITS = 3 * JOB_DEPTH + 2 * (JOB_PTR_W + 1) + JOB_BITS + 2 + GROUP_W;
   localparam int BEAT_CTRL_BITS = 2 * BEAT_DEPTH + BEAT_SLOT_W + BEAT_COUNT_W + 2 + TAG_W;
 
   // Ring pointers
@@ -48,15 +53,25 @@ module avc_issue_operand
   // ring has three slots, so it keeps a head slot and a count instead.
   typedef logic [JOB_PTR_W:0] job_ptr_t;
   typedef logic [JOB_PTR_W-1:0] job_slot_t;
+  typedef logic [JOB_DEPTH-1:0] job_mask_t;
   typedef logic [BEAT_SLOT_W-1:0] beat_slot_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
   typedef logic [BEAT_DEPTH-1:0] beat_mask_t;
 
+  // Check the job ring depth
+  if (JOB_DEPTH != 2 ** JOB_PTR_W) begin : g_job_depth_check
+    $error("JOB_DEPTH must be a power of two for the wrap bit of the job pointers");
+  end
+
   // Job ring
+  // The head is also kept one-hot, and the head job's payload is copied into its own register,
+  // so the read and the board's hold start from registers and not from a 32-way select.
   job_ptr_t job_head_r;
+  job_mask_t head_onehot_r;
+  issue_job_t head_job_r;
   job_ptr_t job_tail_r;
-  logic [JOB_DEPTH-1:0] job_valid_r;
-  logic [JOB_DEPTH-1:0] job_live_r;
+  job_mask_t job_valid_r;
+  job_mask_t job_live_r;
   issue_job_t job_r[JOB_DEPTH];
 
   // Read position inside the head job
@@ -84,14 +99,44 @@ module avc_issue_operand
     return beat_slot_t'(sum);
   endfunction
 
-  // Apply the retire records and kills to the jobs
-  // A retire record clears the live bit of its tag's job, whose reads continue. A cut without
-  // a retire record kills the live job of the tag.
+  // Keep the highest set bit, with a prefix OR of log depth
+  function automatic job_mask_t highest_bit(job_mask_t bits);
+    job_mask_t above;
+    above = bits >> 1;
+    for (int shift = 1; shift < JOB_DEPTH; shift *= 2) above |= above >> shift;
+    return bits & ~above;
+  endfunction
+
+  // Match the kill broadcast and the retire record by VCU tag
+  // The kill is taken from the ports rather than from the table's cut, so the retire record's
+  // scalar-tag match stays off the ring pointers and the push. Only live jobs are killed, and a
+  // tag that the retire record names in the same cycle is freed and not killed, because a kill
+  // in that cycle names the instruction in the dispatch stage.
+  logic [NUM_ENTRIES-1:0] tag_kill;
+  logic [NUM_ENTRIES-1:0] tag_drop;
+
+  always_comb begin
+    for (int t = 0; t < NUM_ENTRIES; t++) begin
+      tag_kill[t] = i_kill_valid && i_kill_mask[t] && !(i_ret_valid && i_ret_tag == vcu_tag_t'(t));
+    end
+  end
+
+  // Find the cuts that the kill above misses
+  // These are a replaced entry (IERR_REPLACE) and a killed entry whose tag a retire record of
+  // another scalar tag names, and the VCU sends neither. Their jobs and beats lose their valid
+  // bits in this cycle, so nothing of them is read or presented from the next cycle. Their slots
+  // are taken back a cycle late at the earliest, as holes, because rolling a tail back in this
+  // cycle would put the scalar-tag match back on the push.
+  assign tag_drop = i_entry_cut & ~i_entry_free & ~tag_kill;
+
+  // Apply the notices to the jobs
+  // A retire record clears the live bit of its tag's job, whose reads continue.
   job_ptr_t job_count;
   job_slot_t job_head_slot;
   job_slot_t job_last_slot;
-  logic [JOB_DEPTH-1:0] job_free;
-  logic [JOB_DEPTH-1:0] job_kill;
+  job_mask_t job_free;
+  job_mask_t job_kill;
+  job_mask_t job_drop;
 
   assign job_count = job_tail_r - job_head_r;
   assign job_head_slot = job_head_r[JOB_PTR_W-1:0];
@@ -99,9 +144,9 @@ module avc_issue_operand
 
   always_comb begin
     for (int j = 0; j < JOB_DEPTH; j++) begin
-      job_free[j] = job_valid_r[j] && job_live_r[j] && i_entry_free[job_r[j].tag];
-      job_kill[j] = job_valid_r[j] && job_live_r[j] && i_entry_cut[job_r[j].tag]
-          && !i_entry_free[job_r[j].tag];
+      job_free[j] = job_live_r[j] && i_entry_free[job_r[j].tag];
+      job_kill[j] = job_live_r[j] && tag_kill[job_r[j].tag];
+      job_drop[j] = job_live_r[j] && tag_drop[job_r[j].tag];
     end
   end
 
@@ -115,9 +160,9 @@ module avc_issue_operand
   vreg_t read_reg;
   logic read_last;
 
-  assign head_job   = job_r[job_head_slot];
-  assign head_valid = job_valid_r[job_head_slot];
-  assign head_live  = job_live_r[job_head_slot];
+  assign head_job   = head_job_r;
+  assign head_valid = (job_valid_r & head_onehot_r) != '0;
+  assign head_live  = (job_live_r & head_onehot_r) != '0;
   assign head_hole  = job_count != '0 && !head_valid;
 
   assign read_mask  = head_job.masked && !mask_done_r;
@@ -164,48 +209,152 @@ module avc_issue_operand
   assign o_read_reg = read_reg;
 
   // Pop the head job after its last read, or when it is a hole or killed
+  // A dropped head job stays for one more cycle as a hole.
+  logic head_free;
+  logic head_kill;
+  logic head_drop;
   logic job_pop;
 
-  assign job_pop = (read && read_last) || head_hole || job_kill[job_head_slot];
+  assign head_free = head_live && i_entry_free[head_job.tag];
+  assign head_kill = head_live && tag_kill[head_job.tag];
+  assign head_drop = head_live && tag_drop[head_job.tag];
+  assign job_pop = (read && read_last) || head_hole || head_kill;
 
   // Roll the tail back over killed jobs at the young end
   // Kills name the youngest live jobs, so the killed jobs behind the head normally end at the
-  // tail and their slots are reused at once. Killed jobs anywhere else stay as holes that the
-  // head skips.
-  logic [JOB_DEPTH-1:0] job_kill_rest;
+  // tail and their slots are reused at once. Killed jobs anywhere else stay as holes. The tail
+  // moves to the first slot of the killed run, found as the killed slot whose neighbour on the
+  // old side is not killed. Counting the killed jobs instead would put an adder tree on the
+  // push.
+  job_mask_t job_kill_rest;
+  job_mask_t job_kill_start;
   logic job_kill_suffix;
-  job_ptr_t job_kill_count;
-  job_ptr_t job_tail_cut;
+  logic job_rollback;
+  job_slot_t job_start_slot;
 
   always_comb begin
-    job_kill_rest = job_kill;
-    job_kill_rest[job_head_slot] = 1'b0;
+    job_kill_rest = job_kill & ~head_onehot_r;
     job_kill_suffix = 1'b1;
-    job_kill_count = '0;
+    job_start_slot = '0;
     for (int j = 0; j < JOB_DEPTH; j++) begin
       if (job_kill_rest[j] && job_slot_t'(j) != job_last_slot
           && !job_kill_rest[(j+1)%JOB_DEPTH]) begin
         job_kill_suffix = 1'b0;
       end
-      job_kill_count += job_ptr_t'(job_kill_rest[j]);
+      job_kill_start[j] = job_kill_rest[j] && !job_kill_rest[(j+JOB_DEPTH-1)%JOB_DEPTH];
+      if (job_kill_start[j]) job_start_slot |= job_slot_t'(j);
     end
   end
 
-  assign job_tail_cut = job_kill_suffix ? job_tail_r - job_kill_count : job_tail_r;
+  assign job_rollback = job_kill_suffix && job_kill_rest != '0;
+
+  // Find the run of holes at the young end
+  // A kill across a hole that a dropped job left is not a suffix, so its jobs become holes too.
+  // The tail is trimmed back over such a run in a later cycle, before a new job can land behind
+  // it. The run starts after the youngest valid slot or the head, searched down from the last
+  // slot and then down from the top. Slots outside the ring never stop the search, because the
+  // head comes first.
+  job_mask_t job_below_last;
+  job_mask_t trim_stop;
+  job_mask_t trim_stop_low;
+  job_mask_t trim_stop_top;
+  job_mask_t trim_start;
+  logic trim_low;
+  logic trim_hole;
+  logic job_trim;
+  job_slot_t trim_slot;
+  job_ptr_t job_last;
+  job_ptr_t trim_ptr;
+
+  always_comb begin
+    for (int j = 0; j < JOB_DEPTH; j++) job_below_last[j] = job_slot_t'(j) <= job_last_slot;
+  end
+
+  assign trim_stop = job_valid_r | head_onehot_r;
+  assign trim_stop_low = trim_stop & job_below_last;
+  assign trim_low = trim_stop_low != '0;
+  assign trim_stop_top = highest_bit(trim_low ? trim_stop_low : trim_stop);
+  assign trim_start = {trim_stop_top[JOB_DEPTH-2:0], trim_stop_top[JOB_DEPTH-1]};
+  assign trim_hole = job_count > job_ptr_t'(1) && !job_valid_r[job_last_slot];
+  assign job_trim = trim_hole && !job_rollback;
+
+  always_comb begin
+    trim_slot = '0;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      if (trim_start[j]) trim_slot |= job_slot_t'(j);
+    end
+  end
+
+  // Take the run's lap from the last slot, one lap back when it starts above the last slot
+  assign job_last = job_tail_r - job_ptr_t'(1);
+  assign trim_ptr = {job_last[JOB_PTR_W] ^ (!trim_low && !trim_stop_top[JOB_DEPTH-1]), trim_slot};
+
+  // Move the tail to the first slot of the killed run or of the hole run
+  // The killed run's wrap bit is taken from the head, because the run lies behind it.
+  job_ptr_t job_tail_cut;
+
+  always_comb begin
+    if (job_rollback) begin
+      job_tail_cut = {job_head_r[JOB_PTR_W] ^ (job_start_slot < job_head_slot), job_start_slot};
+    end else if (job_trim) begin
+      job_tail_cut = trim_ptr;
+    end else begin
+      job_tail_cut = job_tail_r;
+    end
+  end
 
   // Push the new job
   // The full check ignores this cycle's pop, which keeps the read out of the push path.
   logic job_full;
   logic push;
-  job_slot_t push_slot;
-  logic [JOB_DEPTH-1:0] push_onehot;
+  job_mask_t push_onehot;
 
-  assign job_full = job_tail_cut - job_head_r == job_ptr_t'(JOB_DEPTH);
+  assign job_full = job_count == job_ptr_t'(JOB_DEPTH) && !job_rollback && !job_trim;
   assign push = i_alloc_job_valid && !job_full;
-  assign push_slot = job_tail_cut[JOB_PTR_W-1:0];
 
   always_comb begin
-    for (int j = 0; j < JOB_DEPTH; j++) push_onehot[j] = push && push_slot == job_slot_t'(j);
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      if (job_rollback) push_onehot[j] = push && job_kill_start[j];
+      else if (job_trim) push_onehot[j] = push && trim_start[j];
+      else push_onehot[j] = push && job_tail_r[JOB_PTR_W-1:0] == job_slot_t'(j);
+    end
+  end
+
+  // Follow the head job's payload
+  // The copy takes the new job when the push lands in the head slot of the next cycle, which is
+  // found from the causes of the push slot rather than from the push one-hot. A push reaches the
+  // head slot only into an empty ring. It reaches the slot behind the head only behind a lone
+  // head job, at the first slot of a hole run, or at the first slot of a killed run, and the
+  // ring is never full then. The last case is taken whenever the slot behind the head is killed,
+  // without the suffix check, which keeps that check off the copy. When the push lands elsewhere,
+  // that slot is a hole in the next cycle, and the copy of a hole is never read.
+  job_mask_t next_onehot;
+  issue_job_t next_job;
+  logic next_kill;
+  logic push_at_head;
+  logic push_at_next;
+  issue_job_t head_job_nxt;
+
+  assign next_onehot = {head_onehot_r[JOB_DEPTH-2:0], head_onehot_r[JOB_DEPTH-1]};
+
+  always_comb begin
+    next_job = '0;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      if (next_onehot[j]) next_job |= job_r[j];
+    end
+  end
+
+  assign next_kill = (job_live_r & next_onehot) != '0 && tag_kill[next_job.tag];
+
+  always_comb begin
+    push_at_head = i_alloc_job_valid && job_count == '0;
+    push_at_next = i_alloc_job_valid && (next_kill || job_count == job_ptr_t'(1)
+                                         || (trim_hole && (trim_start & next_onehot) != '0));
+    if (job_pop) begin
+      head_job_nxt = push_at_next ? i_alloc_job : next_job;
+    end else begin
+      head_job_nxt = push_at_head ? i_alloc_job : head_job_r;
+    end
   end
 
   // Store the job payloads
@@ -231,16 +380,9 @@ module avc_issue_operand
 
   // Update the job ring and the read position
   logic job_gclk;
-  logic [JOB_DEPTH-1:0] head_onehot;
+  job_mask_t head_pop;
 
-  logic [JOB_DEPTH-1:0] head_pop;
-
-  always_comb begin
-    for (int j = 0; j < JOB_DEPTH; j++) begin
-      head_onehot[j] = job_head_slot == job_slot_t'(j);
-      head_pop[j] = job_pop && head_onehot[j];
-    end
-  end
+  assign head_pop = head_onehot_r & {JOB_DEPTH{job_pop}};
 
   avc_clock_gate #(
       .FLOPS(JOB_CTRL_BITS)
@@ -254,6 +396,8 @@ module avc_issue_operand
   always_ff @(posedge job_gclk) begin
     if (!i_rst_n) begin
       job_head_r <= '0;
+      head_onehot_r <= job_mask_t'(1);
+      head_job_r <= '0;
       job_tail_r <= '0;
       job_valid_r <= '0;
       job_live_r <= '0;
@@ -262,9 +406,11 @@ module avc_issue_operand
       index_next_r <= '0;
     end else begin
       job_head_r  <= job_head_r + job_ptr_t'(job_pop);
+      if (job_pop) head_onehot_r <= next_onehot;
+      head_job_r  <= head_job_nxt;
       job_tail_r  <= job_tail_cut + job_ptr_t'(push);
-      job_valid_r <= (job_valid_r & ~job_kill & ~head_pop) | push_onehot;
-      job_live_r  <= (job_live_r & job_valid_r & ~job_free & ~job_kill & ~head_pop) | push_onehot;
+      job_valid_r <= (job_valid_r & ~job_kill & ~job_drop & ~head_pop) | push_onehot;
+      job_live_r  <= (job_live_r & ~job_free & ~job_kill & ~job_drop & ~head_pop) | push_onehot;
       if (job_pop) begin
         mask_done_r <= 1'b0;
         index_started_r <= 1'b0;
@@ -277,19 +423,21 @@ module avc_issue_operand
     end
   end
 
-  // Apply the retire records and kills to the read in flight and the beats
+  // Apply the notices to the read in flight and the beats
   logic flight_kill;
+  logic flight_drop;
   beat_mask_t beat_free;
   beat_mask_t beat_kill;
+  beat_mask_t beat_drop;
 
-  assign flight_kill = flight_valid_r && flight_live_r && i_entry_cut[flight_tag_r]
-      && !i_entry_free[flight_tag_r];
+  assign flight_kill = flight_valid_r && flight_live_r && tag_kill[flight_tag_r];
+  assign flight_drop = flight_valid_r && flight_live_r && tag_drop[flight_tag_r];
 
   always_comb begin
     for (int e = 0; e < BEAT_DEPTH; e++) begin
-      beat_free[e] = beat_valid_r[e] && beat_live_r[e] && i_entry_free[beat_r[e].tag];
-      beat_kill[e] = beat_valid_r[e] && beat_live_r[e] && i_entry_cut[beat_r[e].tag]
-          && !i_entry_free[beat_r[e].tag];
+      beat_free[e] = beat_live_r[e] && i_entry_free[beat_r[e].tag];
+      beat_kill[e] = beat_live_r[e] && tag_kill[beat_r[e].tag];
+      beat_drop[e] = beat_live_r[e] && tag_drop[beat_r[e].tag];
     end
   end
 
@@ -343,6 +491,7 @@ module avc_issue_operand
   assign beat_count_cut = beat_kill_suffix ? beat_count_r - beat_kill_count : beat_count_r;
 
   // Write the returned data behind the last beat
+  // Data of a dropped read is written as a hole.
   logic beat_write;
   beat_slot_t write_slot;
   beat_mask_t write_onehot;
@@ -378,11 +527,13 @@ module avc_issue_operand
   end
 
   // Update the beat ring and the read in flight
-  // A read of a job killed in this cycle is made but leaves nothing in flight.
+  // A read of a job killed or dropped in this cycle is made but leaves nothing in flight.
   logic beat_gclk;
   beat_mask_t beat_popped;
+  logic write_live;
 
   assign beat_popped = beat_head_onehot & {BEAT_DEPTH{beat_pop}};
+  assign write_live = flight_live_r && !i_entry_free[flight_tag_r] && !flight_drop;
 
   avc_clock_gate #(
       .FLOPS(BEAT_CTRL_BITS)
@@ -405,11 +556,12 @@ module avc_issue_operand
     end else begin
       beat_head_r <= beat_pop ? beat_slot_add(beat_head_r, beat_count_t'(1)) : beat_head_r;
       beat_count_r <= beat_count_cut - beat_count_t'(beat_pop) + beat_count_t'(beat_write);
-      beat_valid_r <= (beat_valid_r & ~beat_kill & ~beat_popped) | write_onehot;
-      beat_live_r <= (beat_live_r & beat_valid_r & ~beat_free & ~beat_kill & ~beat_popped)
-          | (write_onehot & {BEAT_DEPTH{flight_live_r && !i_entry_free[flight_tag_r]}});
-      flight_valid_r <= read && !job_kill[job_head_slot];
-      flight_live_r <= head_live && !job_free[job_head_slot];
+      beat_valid_r <= (beat_valid_r & ~beat_kill & ~beat_drop & ~beat_popped)
+          | (write_onehot & {BEAT_DEPTH{!flight_drop}});
+      beat_live_r <= (beat_live_r & ~beat_free & ~beat_kill & ~beat_drop & ~beat_popped)
+          | (write_onehot & {BEAT_DEPTH{write_live}});
+      flight_valid_r <= read && !head_kill && !head_drop;
+      flight_live_r <= head_live && !head_free;
       flight_tag_r <= head_job.tag;
     end
   end
@@ -458,6 +610,10 @@ module avc_issue_operand
   // Follow each job by tag and push count, apart from the live bits above
   localparam int GEN_W = 8;
 
+  job_slot_t push_slot;
+
+  assign push_slot = job_tail_cut[JOB_PTR_W-1:0];
+
   typedef logic [GEN_W-1:0] gen_t;
 
   gen_t tag_gen_r[NUM_ENTRIES];
@@ -503,8 +659,20 @@ module avc_issue_operand
       && dead_gen_r[o_opnd.tag] == beat_gen_r[beat_head_r];
   assign data_killed = tag_dead_r[flight_tag_r] && dead_gen_r[flight_tag_r] == flight_gen_r;
 
-  // Find the slots inside each ring
-  logic [JOB_DEPTH-1:0] job_inside;
+  // Find a valid job among the slots that a trim takes back
+  logic trim_over_valid;
+
+  always_comb begin
+    trim_over_valid = 1'b0;
+    for (int k = 0; k < JOB_DEPTH; k++) begin
+      job_slot_t slot;
+      slot = job_tail_cut[JOB_PTR_W-1:0] + job_slot_t'(k);
+      if (job_ptr_t'(k) < job_tail_r - job_tail_cut && job_valid_r[slot]) trim_over_valid = 1'b1;
+    end
+  end
+
+  // Find the live tags and the slots inside each ring
+  job_mask_t job_inside;
   beat_mask_t beat_inside;
   logic [NUM_ENTRIES-1:0] live_tags;
   logic live_tag_twice;
@@ -515,7 +683,7 @@ module avc_issue_operand
     for (int j = 0; j < JOB_DEPTH; j++) begin
       job_slot_t job_offset;
       job_offset = job_slot_t'(j) - job_head_slot;
-      job_inside[j] = job_ptr_t'(job_offset) < job_count || job_count == job_ptr_t'(JOB_DEPTH);
+      job_inside[j] = job_ptr_t'(job_offset) < job_count;
       if (job_valid_r[j] && job_live_r[j]) begin
         if (live_tags[job_r[j].tag]) live_tag_twice = 1'b1;
         live_tags[job_r[j].tag] = 1'b1;
@@ -534,7 +702,8 @@ module avc_issue_operand
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_opnd_valid && !i_opnd_ready && (beat_kill & beat_head_onehot) == '0 |=> o_opnd_valid && $stable(
+      o_opnd_valid && !i_opnd_ready && (beat_kill & beat_head_onehot) == '0
+      && (beat_drop & beat_head_onehot) == '0 |=> o_opnd_valid && $stable(
       o_opnd
   ));
 
@@ -583,6 +752,36 @@ module avc_issue_operand
   a_push_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> !job_valid_r[push_slot] || job_kill[push_slot]);
+
+  a_head_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_onehot_r == job_mask_t'(1) << job_head_slot);
+
+  a_push_at_head_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push_at_head == ((push_onehot & head_onehot_r) != '0));
+
+  a_push_at_next_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_pop |-> push_at_next == ((push_onehot & next_onehot) != '0)
+      || push_at_next && next_kill && (push_onehot & next_onehot) == '0);
+
+  a_head_job_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head_job_r == job_r[job_head_slot]);
+
+  a_push_at_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> push_onehot == job_mask_t'(1) << push_slot);
+
+  a_trim_over_holes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_trim |-> job_tail_cut - job_head_r != '0 && job_tail_cut - job_head_r < job_count
+      && !trim_over_valid && trim_stop[job_tail_cut[JOB_PTR_W-1:0]-job_slot_t'(1)]);
+
+  a_rollback_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_rollback |-> job_tail_cut - job_head_r != '0 && job_tail_cut - job_head_r < job_count);
 
   a_no_job_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_job_valid && job_full));
