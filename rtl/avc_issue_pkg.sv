@@ -358,24 +358,29 @@ package avc_issue_pkg;
     return place_regs(pattern, shape.dst.base);
   endfunction
 
-  // Stop of one entry by this cycle's notices; the lower stop wins when both name it
+  // Stops of one entry by this cycle's notices
+  // The stop of the event and that of the interrupt accept are kept apart, so that a compare with
+  // the stop takes both at once and the lower one wins without a compare of the two elements.
   typedef struct packed {
-    logic valid;
-    logic [VL_W-1:0] elem;
+    logic ans_valid;
+    logic [VL_W-1:0] ans_elem;
+    logic irq_valid;
+    logic [VL_W-1:0] irq_elem;
   } stop_t;
 
   function automatic stop_t notice_stop(logic ans_valid, answer_t ans, logic irq_valid,
                                         irq_accept_t irq, vcu_tag_t tag);
     stop_t stop;
-    logic ans_hit;
-    logic irq_hit;
-    ans_hit = ans_valid && ans.tag == tag && (ans.kind == ANS_TRAP || ans.kind == ANS_TRIM);
-    irq_hit = irq_valid && irq.tag == tag && !irq.after && !irq.idle;
-    stop.valid = ans_hit || irq_hit;
-    stop.elem = '1;
-    if (ans_hit) stop.elem = (ans.kind == ANS_TRAP) ? VL_W'(ans.vstart) : ans.vl;
-    if (irq_hit && VL_W'(irq.vstart) < stop.elem) stop.elem = VL_W'(irq.vstart);
+    stop.ans_valid = ans_valid && ans.tag == tag && (ans.kind == ANS_TRAP || ans.kind == ANS_TRIM);
+    stop.ans_elem = (ans.kind == ANS_TRAP) ? VL_W'(ans.vstart) : ans.vl;
+    stop.irq_valid = irq_valid && irq.tag == tag && !irq.after && !irq.idle;
+    stop.irq_elem = VL_W'(irq.vstart);
     return stop;
+  endfunction
+
+  // Find a stop at or below an element
+  function automatic logic stop_reaches(stop_t stop, logic [VL_W-1:0] elem);
+    return (stop.ans_valid && stop.ans_elem <= elem) || (stop.irq_valid && stop.irq_elem <= elem);
   endfunction
 
   // End group after a stop at an element: groups whose first element g*E is below it stay

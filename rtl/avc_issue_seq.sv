@@ -99,9 +99,9 @@ module avc_issue_seq
       form_start = VL_W'(i_entry_form[d].group) << group_shift(i_entry_shape[d].eew);
       next_start = VL_W'(next_group) << group_shift(i_entry_shape[d].eew);
       stays[d] = pending[d] && !i_entry_cut[d]
-          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= form_start);
+          && !stop_reaches(i_entry_stop[d], form_start);
       advances[d] = pending[d] && !i_entry_cut[d] && next_group < i_entry_end[d]
-          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= next_start);
+          && !stop_reaches(i_entry_stop[d], next_start);
     end
   end
 
@@ -218,15 +218,16 @@ module avc_issue_seq
   // is then not loaded.
   logic valid_r;
   issue_step_t step_r;
-  logic [VL_W-1:0] step_start_r;
+  logic [VL_W-1:0] step_start;
   logic take;
   logic drop;
   logic room;
 
+  assign step_start = VL_W'(step_r.group) << group_shift(i_entry_shape[step_r.tag].eew);
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
-  assign drop = valid_r && (i_entry_cut[step_r.tag] || (i_entry_stop[step_r.tag].valid
-      && i_entry_stop[step_r.tag].elem <= step_start_r));
+  assign drop = valid_r && (i_entry_cut[step_r.tag]
+      || stop_reaches(i_entry_stop[step_r.tag], step_start));
   assign room = !valid_r || take || drop;
   assign load = i_rst_n && room && (stays & head_r) != '0 && !i_cand_hold;
 
@@ -235,11 +236,11 @@ module avc_issue_seq
   assign o_take_valid = take;
   assign o_take_tag = step_r.tag;
 
-  // Hold the presented step and its group's first element
+  // Hold the presented step
   logic step_gclk;
 
   avc_clock_gate #(
-      .FLOPS($bits(issue_step_t) + VL_W)
+      .FLOPS($bits(issue_step_t))
   ) u_step_gate (
       .i_clk    (i_clk),
       .i_enable (load),
@@ -248,8 +249,7 @@ module avc_issue_seq
   );
 
   always_ff @(posedge step_gclk) begin
-    step_r       <= cand;
-    step_start_r <= VL_W'(pos.group) << group_shift(shape.eew);
+    step_r <= cand;
   end
 
   always_ff @(posedge i_clk) begin
@@ -308,12 +308,6 @@ module avc_issue_seq
   a_step_of_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step_valid |-> i_entry_valid[o_step.tag] && i_entry_shape[o_step.tag].fu == FU);
-
-  a_step_start_of_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_step_valid |-> step_start_r == VL_W'(step_r.group) << group_shift(
-      i_entry_shape[o_step.tag].eew
-  ));
 
   a_step_at_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

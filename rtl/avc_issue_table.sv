@@ -71,7 +71,7 @@ module avc_issue_table
       replace_hit[e] = alloc_onehot[e] && valid_r[e] && !ret_hit[e] && !kill_hit[e];
       o_entry_stop[e] = notice_stop(i_ans_event_valid, i_ans_event, i_irq_accept_valid,
                                     i_irq_accept, vcu_tag_t'(e));
-      stop_hit[e] = o_entry_stop[e].valid && valid_r[e];
+      stop_hit[e] = (o_entry_stop[e].ans_valid || o_entry_stop[e].irq_valid) && valid_r[e];
       form_hit[e] = 1'b0;
       take_hit[e] = 1'b0;
       for (int f = 0; f < NUM_FUS; f++) begin
@@ -155,21 +155,17 @@ module avc_issue_table
     step_pos_t form_r;
     step_pos_t accept_r;
     group_end_t end_r;
-    stop_t ans_stop;
-    stop_t irq_stop;
     group_end_t ans_end;
     group_end_t irq_end;
     group_end_t stop_end;
 
     // Lower the end for each notice on its own and keep the lower one, which is the end of the
     // lower stop, so the compare of the two stop elements stays off the path.
-    assign ans_stop = notice_stop(i_ans_event_valid, i_ans_event, 1'b0, '0, vcu_tag_t'(e));
-    assign irq_stop = notice_stop(1'b0, '0, i_irq_accept_valid, i_irq_accept, vcu_tag_t'(e));
-    assign ans_end = ans_stop.valid ? stop_end_group(
-        o_entry_shape[e], end_r, ans_stop.elem
+    assign ans_end = o_entry_stop[e].ans_valid ? stop_end_group(
+        o_entry_shape[e], end_r, o_entry_stop[e].ans_elem
     ) : end_r;
-    assign irq_end = irq_stop.valid ? stop_end_group(
-        o_entry_shape[e], end_r, irq_stop.elem
+    assign irq_end = o_entry_stop[e].irq_valid ? stop_end_group(
+        o_entry_shape[e], end_r, o_entry_stop[e].irq_elem
     ) : end_r;
     assign stop_end = (irq_end < ans_end) ? irq_end : ans_end;
 
@@ -314,11 +310,19 @@ module avc_issue_table
     ));
   end
 
+  function automatic logic [VL_W-1:0] lower_stop(stop_t stop);
+    logic [VL_W-1:0] elem;
+    elem = '1;
+    if (stop.ans_valid) elem = stop.ans_elem;
+    if (stop.irq_valid && stop.irq_elem < elem) elem = stop.irq_elem;
+    return elem;
+  endfunction
+
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_end_checks
     a_stop_end_of_lower_stop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stop_hit[e] |-> g_progress[e].stop_end == stop_end_group(
-        o_entry_shape[e], g_progress[e].end_r, o_entry_stop[e].elem
+        o_entry_shape[e], g_progress[e].end_r, lower_stop(o_entry_stop[e])
     ));
 
     a_end_falls :
