@@ -218,12 +218,13 @@ module avc_issue_seq
   // is then not loaded.
   logic valid_r;
   issue_step_t step_r;
+  eew_e step_eew_r;
   logic [VL_W-1:0] step_start;
   logic take;
   logic drop;
   logic room;
 
-  assign step_start = VL_W'(step_r.group) << group_shift(i_entry_shape[step_r.tag].eew);
+  assign step_start = VL_W'(step_r.group) << group_shift(step_eew_r);
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
   assign drop = valid_r && (i_entry_cut[step_r.tag]
@@ -236,11 +237,11 @@ module avc_issue_seq
   assign o_take_valid = take;
   assign o_take_tag = step_r.tag;
 
-  // Hold the presented step
+  // Hold the presented step and its EEW
   logic step_gclk;
 
   avc_clock_gate #(
-      .FLOPS($bits(issue_step_t))
+      .FLOPS($bits(issue_step_t) + $bits(eew_e))
   ) u_step_gate (
       .i_clk    (i_clk),
       .i_enable (load),
@@ -249,7 +250,8 @@ module avc_issue_seq
   );
 
   always_ff @(posedge step_gclk) begin
-    step_r <= cand;
+    step_r     <= cand;
+    step_eew_r <= shape.eew;
   end
 
   always_ff @(posedge i_clk) begin
@@ -308,6 +310,10 @@ module avc_issue_seq
   a_step_of_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step_valid |-> i_entry_valid[o_step.tag] && i_entry_shape[o_step.tag].fu == FU);
+
+  a_step_eew_of_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_step_valid |-> step_eew_r == i_entry_shape[o_step.tag].eew);
 
   a_step_at_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
