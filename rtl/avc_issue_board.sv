@@ -179,20 +179,24 @@ module avc_issue_board
   // Keep W of every entry
   // A stop lowers the end group at the end of its cycle, and the registers of the dropped
   // groups are cut from W one cycle later. They stay in W a cycle longer than needed, which
-  // can only hold a younger step back.
+  // can only hold a younger step back. A malformed entry holds W of its DST_STEP destination as
+  // it was dispatched until the entry leaves, through its reports and stops alike.
   reg_mask_t write_keep[NUM_ENTRIES];
   logic [NUM_ENTRIES-1:0] write_cut;
 
   for (genvar d = 0; d < NUM_ENTRIES; d++) begin : g_write
     logic gclk;
     logic enable;
+    logic held;
+
+    assign held = i_entry_shape[d].malformed && i_entry_shape[d].dst.kind == DST_STEP;
 
     always_comb begin
       write_keep[d] = range_write_regs(i_entry_shape[d], i_entry_end[d]);
-      write_cut[d]  = i_entry_valid[d] && (w_r[d] & ~write_keep[d]) != '0;
+      write_cut[d]  = i_entry_valid[d] && !held && (w_r[d] & ~write_keep[d]) != '0;
     end
 
-    assign enable = alloc_onehot[d] || cpl_clear[d] != '0 || write_cut[d];
+    assign enable = alloc_onehot[d] || (!held && cpl_clear[d] != '0) || write_cut[d];
 
     avc_clock_gate #(
         .FLOPS(NUM_REGS)
@@ -208,8 +212,6 @@ module avc_issue_board
     always_ff @(posedge gclk) begin
       if (alloc_onehot[d]) begin
         regs_r <= i_alloc_write_regs;
-      end else if (i_entry_shape[d].malformed) begin
-        regs_r <= regs_r & write_keep[d];
       end else begin
         regs_r <= regs_r & ~cpl_clear[d] & write_keep[d];
       end
@@ -257,7 +259,7 @@ module avc_issue_board
   // The register takes R at the position after a step taken in this cycle, else at the table's
   // accept position, so a stop reaches it one cycle late and only holds younger steps longer.
   // A new entry starts with every register, because no younger entry looks at it before the
-  // next cycle, and the end group of a dispatch stopped in its alloc cycle arrives late.
+  // next cycle.
   reg_mask_t step_read_r[NUM_ENTRIES];
   reg_mask_t opnd_read_r[NUM_ENTRIES];
 
@@ -351,16 +353,20 @@ module avc_issue_board
   end
 
   // Hold the operand read
-  logic [NUM_ENTRIES-1:0] read_writers;
+  // The union is formed before the register is selected, because the register comes from an
+  // add in the operand unit and arrives later than the tag.
+  reg_mask_t read_cand_union;
 
   always_comb begin
+    logic [NUM_ENTRIES-1:0] older;
+    older = i_entry_older[i_read_cand_tag];
+    read_cand_union = '0;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
-      read_writers[d] = w_r[d][i_read_cand_reg];
+      if (older[d]) read_cand_union |= w_r[d];
     end
   end
 
-  assign o_read_hold = i_read_cand_valid && i_read_cand_live
-      && (i_entry_older[i_read_cand_tag] & read_writers) != '0;
+  assign o_read_hold = i_read_cand_valid && i_read_cand_live && read_cand_union[i_read_cand_reg];
 
   // Register the error pulses
   always_ff @(posedge i_clk) begin
@@ -456,11 +462,17 @@ module avc_issue_board
     logic valid_r;
     logic alloc_r;
     logic stopped_r;
+    reg_mask_t write_r;
+    reg_mask_t step_r;
+    reg_mask_t opnd_r;
 
     always_ff @(posedge i_clk) begin
       end_r   <= i_entry_end[d];
       valid_r <= i_entry_valid[d];
       alloc_r <= alloc_onehot[d];
+      write_r <= w_r[d];
+      step_r  <= step_read_r[d];
+      opnd_r  <= opnd_read_r[d];
       if (alloc_onehot[d]) stopped_r <= 1'b0;
       else if (i_entry_valid[d] && valid_r && i_entry_end[d] != end_r) stopped_r <= 1'b1;
     end
@@ -483,9 +495,18 @@ module avc_issue_board
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         settled && !stopped_r |-> step_read_r[d] == read_exact);
 
+    a_sets_never_grow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        same_entry |-> (w_r[d] & ~write_r) == '0 && (step_read_r[d] & ~step_r) == '0
+        && (opnd_read_r[d] & ~opnd_r) == '0);
+
     a_write_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        settled |-> (w_r[d] & ~write_exact) == '0);
+        settled && !g_write[d].held |-> (w_r[d] & ~write_exact) == '0);
+
+    a_malformed_write_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        same_entry && g_write[d].held |-> w_r[d] == write_r);
   end
 `endif
 

@@ -14,7 +14,7 @@ package avc_issue_pkg;
   localparam int NUM_SRCS = 3;
   localparam int GROUP_REGS = 8;
   localparam int JOB_DEPTH = 2 * NUM_ENTRIES;
-  localparam int BEAT_DEPTH = 2;
+  localparam int BEAT_DEPTH = 3;
 
   // Derived widths
   localparam int REG_W = $clog2(NUM_REGS);
@@ -304,7 +304,7 @@ package avc_issue_pkg;
   endfunction
 
   // Registers still read by the steps from position from to the end group
-  // A malformed shape holds all eight offsets of each operand.
+  // A malformed shape holds all eight offsets of each per-step and whole-group source.
   function automatic reg_mask_t range_read_regs(issue_shape_t shape, step_pos_t from,
                                                 group_end_t end_group);
     reg_mask_t regs;
@@ -327,7 +327,8 @@ package avc_issue_pkg;
         SRC_FIRST: pattern[0] = any_step && from.group == group_end_t'(shape.first_group) && from.field == '0;
         default:   pattern = pattern;
       endcase
-      if (shape.malformed && any_step && shape.src[s].kind != SRC_NONE && shape.src[s].kind != SRC_INDEX) begin
+      if (shape.malformed && any_step
+          && shape.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE, SRC_WHOLE}) begin
         pattern = '1;
       end
       regs |= place_regs(pattern, shape.src[s].base);
@@ -357,38 +358,43 @@ package avc_issue_pkg;
     return place_regs(pattern, shape.dst.base);
   endfunction
 
-  // Stop of one entry by this cycle's notices; the lower stop wins when both name it
+  // Stops of one entry by this cycle's notices
+  // The stop of the event and that of the interrupt accept are kept apart, so that a compare with
+  // the stop takes both at once and the lower one wins without a compare of the two elements.
   typedef struct packed {
-    logic valid;
-    logic [VL_W-1:0] elem;
+    logic ans_valid;
+    logic [VL_W-1:0] ans_elem;
+    logic irq_valid;
+    logic [VL_W-1:0] irq_elem;
   } stop_t;
 
   function automatic stop_t notice_stop(logic ans_valid, answer_t ans, logic irq_valid,
                                         irq_accept_t irq, vcu_tag_t tag);
     stop_t stop;
-    logic ans_hit;
-    logic irq_hit;
-    ans_hit = ans_valid && ans.tag == tag && (ans.kind == ANS_TRAP || ans.kind == ANS_TRIM);
-    irq_hit = irq_valid && irq.tag == tag && !irq.after && !irq.idle;
-    stop.valid = ans_hit || irq_hit;
-    stop.elem = '1;
-    if (ans_hit) stop.elem = (ans.kind == ANS_TRAP) ? VL_W'(ans.vstart) : ans.vl;
-    if (irq_hit && VL_W'(irq.vstart) < stop.elem) stop.elem = VL_W'(irq.vstart);
+    stop.ans_valid = ans_valid && ans.tag == tag && (ans.kind == ANS_TRAP || ans.kind == ANS_TRIM);
+    stop.ans_elem = (ans.kind == ANS_TRAP) ? VL_W'(ans.vstart) : ans.vl;
+    stop.irq_valid = irq_valid && irq.tag == tag && !irq.after && !irq.idle;
+    stop.irq_elem = VL_W'(irq.vstart);
     return stop;
   endfunction
 
-  // End group after a stop at an element: groups whose first element is below it stay
+  // Find a stop at or below an element
+  function automatic logic stop_reaches(stop_t stop, logic [VL_W-1:0] elem);
+    return (stop.ans_valid && stop.ans_elem <= elem) || (stop.irq_valid && stop.irq_elem <= elem);
+  endfunction
+
+  // End group after a stop at an element: groups whose first element g*E is below it stay
   function automatic group_end_t stop_end_group(issue_shape_t shape, group_end_t end_group,
                                                 logic [VL_W-1:0] elem);
     logic [VL_W-1:0] whole_groups;
     logic part_group;
     logic [VL_W:0] ceil_group;
-    if (elem <= VL_W'(shape.vstart)) return group_end_t'(shape.first_group);
 
     // Round up by the low bits instead of an add across the element
     whole_groups = elem >> group_shift(shape.eew);
     part_group = (elem & VL_W'((1 << group_shift(shape.eew)) - 1)) != '0;
     ceil_group = (VL_W + 1)'(whole_groups) + (VL_W + 1)'(part_group);
+    if (ceil_group <= (VL_W + 1)'(shape.first_group)) return group_end_t'(shape.first_group);
     return (ceil_group < (VL_W + 1)'(end_group)) ? group_end_t'(ceil_group) : end_group;
   endfunction
 

@@ -53,7 +53,6 @@ module avc_issue_seq
 
   localparam int SHAPE_W = $bits(issue_shape_t);
   localparam int POS_W = $bits(step_pos_t);
-  localparam int STOP_W = $bits(stop_t);
 
   // Find the entries of this FU with steps left
   logic [NUM_ENTRIES-1:0] pending;
@@ -87,20 +86,22 @@ module avc_issue_seq
     return onehot;
   endfunction
 
-  // A stop lowers the end group below a position exactly when the position's first element is at
-  // or above the stop.
+  // Find the entries that keep steps after this cycle
+  // A stop drops a group exactly when the group's first element g*E is at or above it. The compare
+  // takes g*E and not the step's first element, so a first group that starts below vstart keeps
+  // its step under a stop at vstart, as stop_end_group does.
   always_comb begin
     for (int d = 0; d < NUM_ENTRIES; d++) begin
       group_end_t next_group;
-      logic [ELEM_W-1:0] form_lo;
-      logic [ELEM_W-1:0] next_lo;
+      logic [VL_W-1:0] form_start;
+      logic [VL_W-1:0] next_start;
       next_group = step_next(i_entry_form[d], i_entry_shape[d].nf_m1).group;
-      form_lo = step_elem_lo(i_entry_shape[d], i_entry_form[d].group[GROUP_W-1:0]);
-      next_lo = step_elem_lo(i_entry_shape[d], next_group[GROUP_W-1:0]);
+      form_start = VL_W'(i_entry_form[d].group) << group_shift(i_entry_shape[d].eew);
+      next_start = VL_W'(next_group) << group_shift(i_entry_shape[d].eew);
       stays[d] = pending[d] && !i_entry_cut[d]
-          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= VL_W'(form_lo));
+          && !stop_reaches(i_entry_stop[d], form_start);
       advances[d] = pending[d] && !i_entry_cut[d] && next_group < i_entry_end[d]
-          && !(i_entry_stop[d].valid && i_entry_stop[d].elem <= VL_W'(next_lo));
+          && !stop_reaches(i_entry_stop[d], next_start);
     end
   end
 
@@ -149,35 +150,28 @@ module avc_issue_seq
 
   assign head_valid = head_r != '0;
 
-  // Select the head's shape, position and notices
+  // Select the head's shape and position
   logic [SHAPE_W-1:0] shape_bits;
   logic [POS_W-1:0] pos_bits;
   logic [GROUP_END_W-1:0] end_bits;
-  logic [STOP_W-1:0] stop_bits;
   issue_shape_t shape;
   step_pos_t pos;
   group_end_t end_group;
-  stop_t stop;
-  logic head_cut;
 
   always_comb begin
     shape_bits = '0;
     pos_bits   = '0;
     end_bits   = '0;
-    stop_bits  = '0;
     for (int d = 0; d < NUM_ENTRIES; d++) begin
       shape_bits |= {SHAPE_W{head_r[d]}} & i_entry_shape[d];
       pos_bits |= {POS_W{head_r[d]}} & i_entry_form[d];
       end_bits |= {GROUP_END_W{head_r[d]}} & i_entry_end[d];
-      stop_bits |= {STOP_W{head_r[d]}} & i_entry_stop[d];
     end
   end
 
   assign shape = shape_bits;
   assign pos = pos_bits;
   assign end_group = end_bits;
-  assign stop = stop_bits;
-  assign head_cut = (i_entry_cut & head_r) != '0;
 
   // Form the candidate step
   logic [GROUP_W-1:0] group;
@@ -205,7 +199,7 @@ module avc_issue_seq
       case (shape.src[s].kind)
         SRC_STEP:   cand.src_reg[s] += vreg_t'(step_offset(shape.src[s].count, group, pos.field));
         SRC_HALF:   cand.src_reg[s] += vreg_t'(group) >> 1;
-        SRC_DOUBLE: cand.src_reg[s] += vreg_t'(GROUP_W'(2 * int'(group)));
+        SRC_DOUBLE: cand.src_reg[s] += vreg_t'({group[GROUP_W-2:0], 1'b0});
         default:    cand.src_reg[s] = shape.src[s].base;
       endcase
     end
@@ -219,33 +213,35 @@ module avc_issue_seq
   assign o_cand_write = cand.write_regs;
 
   // Decide the take, the drop and the load
-  // A step that is dropped frees the issue register in its cycle, like a taken one. The
-  // candidate of a head that is cut or stopped at or below its first element is not loaded.
+  // A step that is dropped frees the issue register in its cycle, like a taken one. The head's
+  // bit of stays is low when the head is cut or stopped at or below its candidate's group, which
+  // is then not loaded.
   logic valid_r;
   issue_step_t step_r;
+  eew_e step_eew_r;
+  logic [VL_W-1:0] step_start;
   logic take;
   logic drop;
   logic room;
-  logic head_stopped;
 
+  assign step_start = VL_W'(step_r.group) << group_shift(step_eew_r);
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
-  assign drop = valid_r && (i_entry_cut[step_r.tag] || (i_entry_stop[step_r.tag].valid
-      && i_entry_stop[step_r.tag].elem <= VL_W'(step_r.elem_lo)));
+  assign drop = valid_r && (i_entry_cut[step_r.tag]
+      || stop_reaches(i_entry_stop[step_r.tag], step_start));
   assign room = !valid_r || take || drop;
-  assign head_stopped = stop.valid && stop.elem <= VL_W'(cand.elem_lo);
-  assign load = i_rst_n && room && head_valid && !i_cand_hold && !head_cut && !head_stopped;
+  assign load = i_rst_n && room && (stays & head_r) != '0 && !i_cand_hold;
 
   assign o_form_valid = load;
   assign o_form_tag = head_tag;
   assign o_take_valid = take;
   assign o_take_tag = step_r.tag;
 
-  // Hold the presented step
+  // Hold the presented step and its EEW
   logic step_gclk;
 
   avc_clock_gate #(
-      .FLOPS($bits(issue_step_t))
+      .FLOPS($bits(issue_step_t) + $bits(eew_e))
   ) u_step_gate (
       .i_clk    (i_clk),
       .i_enable (load),
@@ -254,7 +250,8 @@ module avc_issue_seq
   );
 
   always_ff @(posedge step_gclk) begin
-    step_r <= cand;
+    step_r     <= cand;
+    step_eew_r <= shape.eew;
   end
 
   always_ff @(posedge i_clk) begin
@@ -313,6 +310,10 @@ module avc_issue_seq
   a_step_of_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step_valid |-> i_entry_valid[o_step.tag] && i_entry_shape[o_step.tag].fu == FU);
+
+  a_step_eew_of_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_step_valid |-> step_eew_r == i_entry_shape[o_step.tag].eew);
 
   a_step_at_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
