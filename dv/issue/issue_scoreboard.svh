@@ -11,7 +11,13 @@ class issue_scoreboard;
   function void fail(string msg);
     errors++;
     if (first_failure == "") first_failure = $sformatf("cycle %0d: %s", cycle, msg);
+`ifdef VERILATOR
+    // Verilator stops at the first $error and then writes no coverage, so the run goes on to its
+    // verdict as it does in the simulator of record, and the line still matches the fail pattern
+    if (errors <= max_printed) $display("%%Error: cycle %0d: %s", cycle, msg);
+`else
     if (errors <= max_printed) $error("cycle %0d: %s", cycle, msg);
+`endif
     if (errors >= max_errors) stop_requested = 1'b1;
   endfunction
 
