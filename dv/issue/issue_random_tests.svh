@@ -80,7 +80,8 @@ class issue_random_kills_test extends issue_random_mix_test;
     env.knobs.dispatch_gap_pct = urange(0, 20);
   endfunction
 
-  // Hold the FU of a waiting step for the decision and broadcast cycles, then kill from its instruction
+  // Hold the FU of a waiting step for the decision and broadcast cycles, then kill from its
+  // instruction. With every FU ready no step waits, so an FU is held now and then to make one.
   virtual function void drive(issue_env env, ref issue_in_t in);
     if (env.vcu.force_kill) begin
       if (env.cycle > armed_until) begin
@@ -89,7 +90,7 @@ class issue_random_kills_test extends issue_random_mix_test;
       end
       return;
     end
-    if (in.kill_valid || env.vcu.kills.size() > 0 || env.vcu.event_due || !chance(5)) return;
+    if (in.kill_valid || env.vcu.kills.size() > 0 || env.vcu.event_due || !chance(15)) return;
     for (int f = 0; f < NUM_FUS; f++) begin
       issue_instr instr = env.refm.waiting_instr[f];
       if (!env.refm.step_waiting[f] || instr == null || instr.dead(env.cycle) || env.vcu.index_of(instr) < 0) continue;
@@ -100,6 +101,11 @@ class issue_random_kills_test extends issue_random_mix_test;
       armed_until = env.cycle + 2;
       waiting_kills++;
       return;
+    end
+    if (chance(20)) begin
+      int f = urange(0, NUM_FUS - 1);
+      in.step_ready[f] = 1'b0;
+      env.fus[f].ready_low_until = env.cycle + 1;
     end
   endfunction
 

@@ -12,7 +12,7 @@ class issue_scoreboard;
     errors++;
     if (first_failure == "") first_failure = $sformatf("cycle %0d: %s", cycle, msg);
 `ifdef VERILATOR
-    // Verilator stops at the first $error and then writes no coverage, so the run goes on to its
+    // This build stops at the first $error and then writes no coverage, so the run goes on to its
     // verdict as it does in the simulator of record, and the line still matches the fail pattern
     if (errors <= max_printed) $display("%%Error: cycle %0d: %s", cycle, msg);
 `else
