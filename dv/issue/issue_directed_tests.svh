@@ -438,8 +438,8 @@ class issue_hold_kinds_test extends issue_directed_test;
   endtask
 endclass
 
-// Malformed shapes whose steps have all left still hold their eight offset registers until the
-// retire record frees them
+// Malformed shapes whose steps have all left: the eight offset registers of the destination stay
+// in W until the retire record frees them, and those of a source leave R with the last step
 class issue_malformed_hold_test extends issue_directed_test;
   `issue_register_test(issue_malformed_hold_test, "malformed_hold")
 
@@ -498,8 +498,13 @@ class issue_malformed_hold_test extends issue_directed_test;
     $display("cycle %0d: %s, %s of v%0d: last step taken in %0d, freed in %0d, younger step in %0d", env.cycle,
              shapes[shape], kinds[kind], target, older.take_cycle[$], older.free_cycle, younger.first_present);
     env.sb.check(older.malformed, $sformatf("%s is not malformed: %s", older.name(), older.shape_text()));
-    env.sb.check(younger.first_present > older.free_cycle,
-                 $sformatf("%s of v%0d behind %s: step in cycle %0d, not after the record in %0d", kinds[kind],
-                           target, shapes[shape], younger.first_present, older.free_cycle));
+    if (kind == 2)
+      env.sb.check(younger.first_present > older.take_cycle[$],
+                   $sformatf("%s of v%0d behind %s: step in cycle %0d, not after the last step in %0d", kinds[kind],
+                             target, shapes[shape], younger.first_present, older.take_cycle[$]));
+    else
+      env.sb.check(younger.first_present > older.free_cycle,
+                   $sformatf("%s of v%0d behind %s: step in cycle %0d, not after the record in %0d", kinds[kind],
+                             target, shapes[shape], younger.first_present, older.free_cycle));
   endtask
 endclass

@@ -152,6 +152,7 @@ class issue_instr;
     int offsets_ok = 1;
     int runs_past = 0;
     int aligned = 1;
+    int index_regs;
     elems = reg_elems(eew);
     steps.delete();
     reads.delete();
@@ -187,9 +188,20 @@ class issue_instr;
             default: ;
           endcase
       end
-    malformed = !offsets_ok || groups > MAX_GROUPS;
+    // Index range over more than eight registers
+    index_regs = 0;
+    if (vstart < evl)
+      for (int s = 0; s < NUM_SRCS; s++)
+        if (src[s].kind == SRC_INDEX) begin
+          int index_elems = reg_elems(src[s].eew);
+          index_regs = (evl - 1) / index_elems - vstart / index_elems + 1;
+          break;
+        end
+    malformed = !offsets_ok || groups > MAX_GROUPS || index_regs > GROUP_REGS;
     well_formed = aligned && !runs_past && !malformed;
-    if (groups > MAX_GROUPS) groups = MAX_GROUPS;
+
+    // A malformed range ends at group 7 and is empty when it starts above it
+    if (malformed && groups > 0) groups = max2(0, min2(first_group + groups, MAX_GROUPS) - first_group);
 
     // Steps in group-major order
     for (int g = first_group; g < first_group + groups; g++)
@@ -268,7 +280,8 @@ class issue_instr;
         steps.push_back(step);
       end
 
-    // A malformed shape holds all eight offsets of each per-step operand until it is freed
+    // A malformed shape holds all eight offsets of its step destination until it is freed, and of
+    // each per-step or whole-group source until its last step is taken
     if (malformed && groups > 0) begin
       if (dst.kind == DST_STEP) for (int o = 0; o < GROUP_REGS; o++) malformed_write |= reg_bit(dst.base + o);
       for (int s = 0; s < NUM_SRCS; s++)
@@ -282,8 +295,9 @@ class issue_instr;
       for (int s = 0; s < NUM_SRCS; s++)
         if (src[s].kind == SRC_INDEX) begin
           int index_elems = reg_elems(src[s].eew);
-          for (int k = vstart / index_elems; k <= (evl - 1) / index_elems; k++)
-            reads.push_back(wrap_reg(src[s].base, k));
+          int first = vstart / index_elems;
+          int last = min2((evl - 1) / index_elems, first + GROUP_REGS - 1);
+          for (int k = first; k <= last; k++) reads.push_back(vreg_t'((int'(src[s].base) + k) % NUM_REGS));
           break;
         end
     end
@@ -345,7 +359,7 @@ class issue_instr;
   endfunction
 
   function reg_mask_t read_set();
-    return read_steps | operand_reads_left() | malformed_read;
+    return read_steps | operand_reads_left() | (accept < end_step ? malformed_read : '0);
   endfunction
 
   // Every report that the VCU waits for has arrived

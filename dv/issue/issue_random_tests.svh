@@ -137,7 +137,7 @@ class issue_random_stops_test extends issue_random_mix_test;
 endclass
 
 // Shapes that break a register rule among random traffic, with kills and stops; each malformed
-// shape holds its eight offset registers until it is freed
+// shape ends its range at group 7 and holds the eight offset registers of its operands
 class issue_random_malformed_test extends issue_random_mix_test;
   `issue_register_test(issue_random_malformed_test, "random_malformed")
 
@@ -160,16 +160,23 @@ class issue_random_malformed_test extends issue_random_mix_test;
   virtual function void final_check(issue_env env);
     int odd = 0;
     int malformed = 0;
-    int wrapped = 0;
+    int cut = 0;
+    int empty = 0;
+    int long_index = 0;
+    int well_formed = 0;
     foreach (env.vcu.all[i]) begin
       issue_instr instr = env.vcu.all[i];
       if (instr.kind != KIND_DIRECTED || instr.dispatch_cycle == NEVER) continue;
       odd++;
       malformed += int'(instr.malformed);
-      wrapped += int'(instr.well_formed);
+      well_formed += int'(instr.well_formed);
+      if (instr.malformed && instr.steps.size() == 0) empty++;
+      else if (instr.malformed && instr.steps[$].group < (instr.evl - 1) / instr.elems) cut++;
+      if (instr.malformed && instr.reads.size() > 0 && instr.note == "index range") long_index++;
     end
-    $display("odd shapes dispatched %0d: %0d malformed, %0d well-formed with wrapping index reads", odd, malformed,
-             wrapped);
+    $display("odd shapes dispatched %0d: %0d malformed, %0d well-formed index shapes", odd, malformed, well_formed);
+    $display("malformed shapes: %0d cut at group 7, %0d starting above it, %0d with index ranges over eight", cut,
+             empty, long_index);
     env.sb.check(malformed >= 20, $sformatf("only %0d malformed shapes dispatched", malformed));
   endfunction
 endclass

@@ -35,6 +35,7 @@ class issue_ref_model;
   // What the check of this cycle matched, for the update
   issue_instr cand[NUM_FUS];
   issue_instr read_job;
+  vreg_t read_reg;
 
   // Last cycle's ports, for stability
   bit step_waiting[NUM_FUS];
@@ -361,6 +362,8 @@ class issue_ref_model;
     end
     if (cycle < read_job.dispatch_cycle + 1)
       sb.fail($sformatf("read for %s in its dispatch cycle", read_job.name()));
+    // Follow a wrong read with the register actually read, so that later checks name the right one
+    read_reg = out.rf_read_reg;
     if (out.rf_read_reg !== read_job.reads[read_job.next_read]) begin
       sb.fail($sformatf("register read of v%0d, but the next read is v%0d, read %0d of %0d for %s; shape %s",
                         out.rf_read_reg, read_job.reads[read_job.next_read], read_job.next_read + 1,
@@ -453,7 +456,7 @@ class issue_ref_model;
     if (read_job != null) begin
       issue_read_t read;
       read.instr = read_job;
-      read.reg_num = read_job.reads[read_job.next_read];
+      read.reg_num = read_reg;
       read.cycle = cycle;
       read.data = rf.value[read.reg_num];
       if (read_job.free_cycle >= cycle && rf.writer[read.reg_num] != null

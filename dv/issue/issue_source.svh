@@ -100,8 +100,8 @@ class issue_source;
       if (instr == null) continue;
       instr.kind = KIND_DIRECTED;
       instr.build();
-      if (instr.steps.size() == 0) continue;
-      if (instr.well_formed && (instr.note != "index wrap" || !clean_writes(instr))) continue;
+      if (instr.steps.size() == 0 && instr.note != "first group above seven") continue;
+      if (instr.well_formed && (instr.note != "index range" || !clean_writes(instr))) continue;
       return instr;
     end
     return make_random();
@@ -123,7 +123,7 @@ class issue_source;
     int elems = reg_elems(eew);
     instr.masked = chance(int'(knobs.masked_pct));
     case (variant)
-      // More than eight groups, cut to the first eight
+      // More than eight groups, ending at group 7, and now and then starting above it
       0: begin
         issue_kind_e kind = chance(50) ? KIND_ARITH : chance(50) ? KIND_LOAD : KIND_STORE;
         instr = make_kind(kind);
@@ -133,6 +133,10 @@ class issue_source;
         instr.evl = urange(8 * elems + 1, min2(MAX_ELEMS, 14 * elems));
         instr.vstart = chance(30) ? urange(0, 2 * elems) : 0;
         instr.note = "more than eight groups";
+        if (chance(10) && instr.evl > 8 * elems + 1) begin
+          instr.vstart = urange(8 * elems, instr.evl - 1);
+          instr.note = "first group above seven";
+        end
       end
       // Segment fields whose offsets pass eight registers
       1: begin
@@ -183,7 +187,7 @@ class issue_source;
         end
         instr.note = "past v31";
       end
-      // Index reads that wrap inside eight registers
+      // Index ranges over more or fewer than eight registers, read from their first
       default: begin
         instr.fu = chance(50) ? FU_LOAD : FU_STORE;
         instr.eew = EEW_8;
@@ -193,7 +197,7 @@ class issue_source;
         else instr.src[0] = make_src(SRC_STEP, 8, 3, EEW_8);
         instr.src[2] = make_src(SRC_INDEX, 16, 3, eew_e'(urange(2, 3)));
         instr.masked = chance(50);
-        instr.note = "index wrap";
+        instr.note = "index range";
       end
     endcase
     return instr;
