@@ -21,5 +21,6 @@ package avc_issue_tb_pkg;
   `include "issue_directed_tests.svh"
   `include "issue_error_tests.svh"
   `include "issue_figure_tests.svh"
+  `include "issue_power_tests.svh"
 
 endpackage
