@@ -42,21 +42,24 @@ class issue_power_idle_test extends issue_test;
 
       // Let every instruction retire and every beat leave, then hold the inputs idle
       while (env.busy()) env.wait_cycles(1);
-      $display("cycle %0d: round %0d drained, inputs idle from the next cycle", env.cycle, round + 1);
+      $display("cycle %0d: round %0d drained, inputs idle from the next cycle with the ready inputs %s", env.cycle,
+               round + 1, round != 1 ? "high" : "low");
       measuring = 1'b1;
       idle_cycles = 0;
       while (measuring) env.wait_cycles(1);
     end
   endtask
 
-  // Hold every input at a constant idle value once nothing is left in the block
+  // Hold every input at a constant idle value once nothing is left in the block, with the ready
+  // inputs high in the first and last rounds and low in the middle one
   virtual function void drive(issue_env env, ref issue_in_t in);
+    bit ready = round != 1;
     quiet_now = measuring && !env.busy();
     if (!quiet_now) return;
     in = '0;
     in.rst_n = 1'b1;
-    in.step_ready = '1;
-    in.opnd_ready = 1'b1;
+    in.step_ready = {NUM_FUS{ready}};
+    in.opnd_ready = ready;
   endfunction
 
   // Count in the cycle after N idle cycles, so that N clock edges have passed with idle inputs
