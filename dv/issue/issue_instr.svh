@@ -297,7 +297,11 @@ class issue_instr;
           int index_elems = reg_elems(src[s].eew);
           int first = vstart / index_elems;
           int last = min2((evl - 1) / index_elems, first + GROUP_REGS - 1);
-          for (int k = first; k <= last; k++) reads.push_back(vreg_t'((int'(src[s].base) + k) % NUM_REGS));
+
+          // Wrap a malformed range's index offset modulo 8 like the other offsets. A well-formed
+          // range reads base + k even when it starts above its first register.
+          for (int k = first; k <= last; k++)
+            reads.push_back(malformed ? wrap_reg(src[s].base, k) : vreg_t'((int'(src[s].base) + k) % NUM_REGS));
           break;
         end
     end
