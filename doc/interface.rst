@@ -2561,9 +2561,10 @@ the tag's entry (see "Freeing").
 
 Each operand shape has a ``kind``, a ``base`` register, a ``count`` (log2 of
 its register count: 1, 2, 4 or 8 registers, or for a segment field G =
-max(EMUL, 1)) and its own ``eew``. Write ``G`` for ``2^count``, ``E = 256 /
-step EEW`` for the elements of a group, and ``E_i = 256 / eew`` of an index
-source for the elements of an index register.
+max(EMUL, 1)) and its own ``eew``, which the lane mask and the index reads
+use and which is not read for an end destination. Write ``G`` for
+``2^count``, ``E = 256 / step EEW`` for the elements of a group, and ``E_i =
+256 / eew`` of an index source for the elements of an index register.
 
 .. list-table::
    :header-rows: 1
@@ -2576,7 +2577,8 @@ source for the elements of an index register.
      - ``base + (g >> 1)``: a widening source at half the step EEW
    * - ``SRC_DOUBLE``
      - ``base + 2g`` and ``base + 2g + 1``: a narrowing source at twice the
-       step EEW
+       step EEW. At fractional LMUL the wide source fits one register, and
+       the decoder sends it as ``SRC_STEP``.
    * - ``SRC_WHOLE``
      - Every register of the group, by every step (gathers, slides,
        compress)
@@ -2732,7 +2734,8 @@ instruction are still made and their beats still sent, because the MAU
 expects every owed beat.
 
 ``i_rf_read_data`` must hold the value of the register named in the previous
-cycle's read. The value goes into a beat buffer of ``BEAT_DEPTH`` entries and
+cycle's read, as it stood before the writes of the read cycle. The scoreboard
+never reads a register that can be written in that cycle. The value goes into a beat buffer of ``BEAT_DEPTH`` entries and
 is presented from the next cycle, so a read in cycle t can reach
 ``o_opnd_valid`` in t + 2. A read is made only when a buffer entry is free for
 its data at the start of the cycle, counting the read still in flight, so
@@ -2782,8 +2785,10 @@ complete before the instruction retires. A group whose first element g*E is
 below S keeps its step even when vstart or S lies inside it, and the FU then
 writes only the elements below ``o_wr_elem_limit``, which can be none. A stop
 at 0 drops every step. Stops do not change operand reads. An FU or the MAU drops what it takes for a
-killed tag in the broadcast cycle itself, and an FU drops a taken step at or
-above a stop.
+killed tag in the broadcast cycle itself. An FU drops a taken step at or
+above a stop unless the VCU has already granted its write, because the VCU
+still owes every group granted before the stop (see "Stop point"), and the FU
+then completes it.
 
 Freeing
 ~~~~~~~
