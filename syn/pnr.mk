@@ -103,7 +103,7 @@ pnr-gates:
 	    > $(GATE_DIR)/$${name}_cells.f; \
 	  { echo "-f $(abspath $(GATE_DIR))/$${name}_cells.f"; echo $(abspath dv/gates/$(GATE_RESET_BENCH).sv); } \
 	    > $(GATE_DIR)/$${name}_$(GATE_RESET_BENCH).f; \
-	  { echo "-f $(abspath $(GATE_DIR))/$${name}_cells.f"; grep -v '^-F' dv/$(GATE_BENCH).f \
+	  { echo "+define+AVC_GATE_NETLIST"; echo "-f $(abspath $(GATE_DIR))/$${name}_cells.f"; grep -v '^-F' dv/$(GATE_BENCH).f \
 	    | sed -e 's|^+incdir+|+incdir+$(abspath dv)/|' -e '/^[^+-]/s|^|$(abspath dv)/|'; } \
 	    > $(GATE_DIR)/$${name}_$(GATE_BENCH).f; \
 	done

@@ -95,6 +95,9 @@ module tb_mau;
   // assignments stay below the test process, so they leave the random seed of that process as it was.
   mau_probe_t probe;
 
+  // A netlist keeps none of these names, so the gate-level run leaves the probes at zero and
+  // skips the checks and cover points that need them.
+`ifndef AVC_GATE_NETLIST
   assign probe.records_full = !dut.free_valid;
   assign probe.slots_full = &dut.u_xlate.valid_r;
   assign probe.queue_full = &dut.entry_valid;
@@ -116,4 +119,7 @@ module tb_mau;
   assign probe.walk_end_rec = dut.walk_end_rec;
   assign probe.rec_kill_now = dut.rec_kill_now;
   assign probe.rec_stop_now = dut.rec_stop_now;
+`else
+  assign probe = '0;
+`endif
 endmodule
