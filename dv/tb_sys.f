@@ -2,6 +2,7 @@
 -F ../formal/avc_vcu_props.f
 -F ../rtl/avc_mau.f
 -F ../formal/avc_mau_props.f
+-F ../rtl/avc_issue.f
 +incdir+tb
 +incdir+mau
 +incdir+sys

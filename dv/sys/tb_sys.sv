@@ -1,10 +1,11 @@
-// VCU and memory address unit system testbench
+// VCU, memory address unit and issue block system testbench
 
 `timescale 1ns / 1ps
 
 module tb_sys;
   import avc_pkg::*;
   import avc_mau_pkg::*;
+  import avc_issue_pkg::*;
   import avc_sys_vcu_pkg::*;
   import avc_mau_tb_pkg::*;
   import avc_sys_pkg::*;
@@ -16,6 +17,31 @@ module tb_sys;
   avc_out_t vcu_out;
   mau_in_t mau_in;
   mau_out_t mau_out;
+
+  // Issue block ports; the stand-in model can take the place of the RTL's outputs
+  bit through_issue;
+  bit model_on;
+  issue_out_t issue_rtl;
+  issue_out_t model_out;
+  issue_out_t issue_out;
+  issue_disp_t disp_shape;
+  issue_disp_t issue_disp;
+  logic issue_disp_valid;
+  logic [NUM_FUS-1:0] step_ready;
+  logic [NUM_FUS-1:0] issue_cpl_valid;
+  logic [VLEN-1:0] rf_read_data;
+  logic opnd_valid;
+  mau_operand_t opnd;
+
+  always_comb begin
+    issue_disp = disp_shape;
+    issue_disp.tag = vcu_out.disp_tag;
+  end
+  assign issue_disp_valid = through_issue && !model_on && vcu_in.rst_n && vcu_in.disp_valid && vcu_out.disp_ready;
+  assign issue_cpl_valid = through_issue ? vcu_in.cpl_valid : '0;
+  assign issue_out = model_on ? model_out : issue_rtl;
+  assign opnd_valid = through_issue ? issue_out.opnd_valid : mau_in.opnd_valid;
+  assign opnd = through_issue ? issue_out.opnd : mau_in.opnd;
 
   always #(HALF_PERIOD) clk = ~clk;
 
@@ -75,8 +101,8 @@ module tb_sys;
     .i_instr_valid(mau_in.instr_valid),
     .i_instr(mau_in.instr),
     .o_instr_ready(mau_out.instr_ready),
-    .i_opnd_valid(mau_in.opnd_valid),
-    .i_opnd(mau_in.opnd),
+    .i_opnd_valid(opnd_valid),
+    .i_opnd(opnd),
     .o_opnd_ready(mau_out.opnd_ready),
     .o_tlb_req_valid(mau_out.tlb_req_valid),
     .o_tlb_req(mau_out.tlb_req),
@@ -99,6 +125,35 @@ module tb_sys;
     .o_mem(mau_out.mem),
     .i_mem_ready(mau_in.mem_ready),
     .o_err_status(mau_out.err_status)
+  );
+
+  // Lane issue and chaining scoreboard
+  avc_issue issue (
+    .i_clk(clk),
+    .i_rst_n(vcu_in.rst_n),
+    .i_test_en(1'b0),
+    .i_disp_valid(issue_disp_valid),
+    .i_disp(issue_disp),
+    .o_step_valid(issue_rtl.step_valid),
+    .o_step(issue_rtl.step),
+    .i_step_ready(step_ready),
+    .i_cpl_valid(issue_cpl_valid),
+    .i_cpl(vcu_in.cpl),
+    .i_kill_valid(vcu_out.kill_valid),
+    .i_kill_mask(vcu_out.kill_mask),
+    .i_ans_event_valid(vcu_out.ans_event_valid),
+    .i_ans_event(vcu_out.ans_event),
+    .i_irq_accept_valid(vcu_out.irq_accept_valid),
+    .i_irq_accept(vcu_out.irq_accept),
+    .i_ret_valid(vcu_out.ret_valid),
+    .i_ret(vcu_out.ret),
+    .o_rf_read_valid(issue_rtl.rf_read_valid),
+    .o_rf_read_reg(issue_rtl.rf_read_reg),
+    .i_rf_read_data(rf_read_data),
+    .o_opnd_valid(issue_rtl.opnd_valid),
+    .o_opnd(issue_rtl.opnd),
+    .i_opnd_ready(mau_out.opnd_ready),
+    .o_err_status(issue_rtl.err_status)
   );
 
   // Join the two sides: the VCU's notices feed the memory address unit, its reports the VCU
@@ -138,6 +193,10 @@ module tb_sys;
     avc_env env;
     mau_env menv;
     avc_sys_mau_test mtest;
+    sys_data_test data;
+    sys_issue_model stand_in;
+    sys_entry entry;
+    sys_vinstr current_op;
     mau_vcu_follower follower;
     sys_load_return loads;
     avc_instr accepted;
@@ -145,6 +204,7 @@ module tb_sys;
     bit done;
     bit vcu_clean;
     bit mau_clean;
+    bit sys_trace;
 
     mtest = new();
     if (!$value$plusargs("TEST=%s", name)) name = "sys_random_mem";
@@ -160,12 +220,28 @@ module tb_sys;
     sys.loads = loads;
     void'($cast(follower, menv.vcu));
 
+    // Programs checked on data run through the issue block, or its stand-in
+    if ($cast(data, test)) begin
+      through_issue = 1'b1;
+      model_on = data.issue_model || $test$plusargs("ISSUE_MODEL");
+      sys_trace = $test$plusargs("SYS_TRACE");
+      data.attach(env, menv);
+      if (model_on) begin
+        stand_in = new();
+        $display("system: steps come from the bench's in-order stand-in, not the issue block");
+      end
+    end
+
     // Loads owe every access up to their stop, because the load FU waits for the data
     mau_op::load_ends_at_retire = 1'b0;
 
     // Hold reset from time 0
     vcu_in = '0;
     mau_in = '0;
+    disp_shape = '0;
+    step_ready = '0;
+    model_out = '0;
+    rf_read_data = '0;
     env.drive(vcu_in);
     menv.drive(mau_in);
     join_ports();
@@ -185,7 +261,34 @@ module tb_sys;
       @(negedge clk);
       accepted = (vcu_in.rst_n === 1'b1 && vcu_in.disp_valid === 1'b1 && vcu_out.disp_ready === 1'b1) ?
           env.scalar.current : null;
+
+      // The units see this cycle's steps and the bench this cycle's notices before the VCU models
+      if (through_issue && sys_trace) data.trace(env, vcu_in, vcu_out, mau_in, mau_out, issue_out, step_ready, accepted);
+      if (through_issue) begin
+        data.bench.cycle = env.cycle;
+        data.seq.cycle = env.cycle;
+        foreach (data.units[u]) begin
+          data.units[u].step_valid = issue_out.step_valid[u];
+          data.units[u].step = issue_out.step[u];
+        end
+        mau_in.opnd_valid = issue_out.opnd_valid;
+        mau_in.opnd = issue_out.opnd;
+        if (vcu_in.rst_n === 1'b1) data.bench.notices(vcu_out);
+      end
       env.observe(vcu_in, vcu_out);
+      if (through_issue) begin
+        if (vcu_in.rst_n !== 1'b1) begin
+          data.bench.reset();
+          data.seq.resync(data.bench.regs, data.bench.mem);
+          if (model_on) stand_in.reset();
+        end else begin
+          data.bench.read_port(issue_out.rf_read_valid, issue_out.rf_read_reg);
+          if (model_on)
+            stand_in.observe(issue_out, step_ready, rf_read_data, mau_out.opnd_ready, accepted != null, issue_disp,
+                             vcu_in, vcu_out);
+          data.seq.notices(vcu_out);
+        end
+      end
 
       // The VCU's notices name instructions from before this cycle's dispatch
       if (vcu_in.rst_n === 1'b1) begin
@@ -194,7 +297,21 @@ module tb_sys;
         follower.follow(vcu_out.ret_valid, vcu_out.ret, vcu_out.kill_valid, vcu_out.kill_mask,
                         vcu_out.ans_event_valid, vcu_out.ans_event, vcu_out.irq_accept_valid,
                         vcu_out.irq_accept, vcu_out.rel_valid, vcu_out.rel);
-        if (accepted != null && accepted.is_memory() && sys.through_mau) begin
+        if (accepted != null && through_issue) begin
+          entry = data.bench.dispatched(accepted, vcu_out.disp_tag);
+          data.seq.dispatched(accepted, entry.op, vcu_out.disp_tag);
+          if (accepted.is_memory()) begin
+            op = data.memory_op(accepted, entry.op);
+            follower.dispatched_now(op, vcu_out.disp_tag, accepted.stag);
+            data.bench.link(entry, op);
+
+            // The issue block sends the beats, so none are queued in the MAU bench's source
+            while (follower.beat_op.size() > 0 && follower.beat_op[follower.beat_op.size() - 1] == op) begin
+              void'(follower.beat_op.pop_back());
+              void'(follower.beat_data.pop_back());
+            end
+          end
+        end else if (accepted != null && accepted.is_memory() && sys.through_mau) begin
           op = sys_op(menv, accepted);
           sys.shape_op(menv, op);
           follower.dispatched_now(op, vcu_out.disp_tag, accepted.stag);
@@ -210,14 +327,32 @@ module tb_sys;
             break;
           end
       menv.observe(mau_in, mau_out);
-      loads.observe(menv, mau_in, mau_out, menv.cycle - 1);
+      if (through_issue) begin
+        if (vcu_in.rst_n === 1'b1 && mau_out.mem_valid === 1'b1 && mau_in.mem_ready === 1'b1
+            && menv.mem.access_ops.size() > 0)
+          data.bench.mem_transfer(mau_in, mau_out, menv.mem.access_ops[menv.mem.access_ops.size() - 1]);
+        data.bench.deliver();
+        data.bench.regs.commit();
+        data.bench.prune();
+        data.system_cycle(env, mau_in, mau_out, issue_out, vcu_in.rst_n);
+      end else begin
+        loads.observe(menv, mau_in, mau_out, menv.cycle - 1);
+      end
       if (done || env.stop || menv.stop) break;
       @(posedge clk);
       #(HALF_PERIOD / 4);
-      loads.hold(env.fu[FU_LOAD], menv.cycle);
+      if (!through_issue) loads.hold(env.fu[FU_LOAD], menv.cycle);
       env.drive(vcu_in);
       menv.drive(mau_in);
       join_ports();
+      if (through_issue) begin
+        current_op = env.scalar.current != null ? data.prog.find(env.scalar.current) : null;
+        disp_shape = current_op != null ? current_op.issue_shape(env.scalar.current) : '0;
+        foreach (data.units[u]) step_ready[u] = data.units[u].step_ready;
+        rf_read_data = data.bench.read_port_data();
+        follower.foreign_beat = 1'b1;
+        if (model_on) stand_in.drive(model_out);
+      end
       #(HALF_PERIOD / 8);
       if (sys.through_mau) begin
         vcu_in.xlate_valid = mau_out.xlate_valid;
@@ -225,6 +360,8 @@ module tb_sys;
       end
       #(HALF_PERIOD / 8);
       mau_in.mem_ready = menv.mem_ready(mau_in, mau_out);
+      if (through_issue && mau_in.mem_ready)
+        mau_in.mem_ready = data.bench.store_ready(follower, mau_out, menv.cycle);
     end
     $display("system: %s, %0d traps and trims matched with the page map", loads.counts(), events_checked);
     sys.report(env, menv, loads);

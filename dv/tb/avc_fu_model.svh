@@ -40,12 +40,12 @@ class avc_fu_model;
     this.knobs = knobs;
   endfunction
 
-  function bit idle();
+  virtual function bit idle();
     return waiting.size() == 0 && writing.size() == 0 && request == null;
   endfunction
 
   // Queue every tracked group of a dispatched instruction of this unit
-  function void accept(avc_instr instr, int cycle);
+  virtual function void accept(avc_instr instr, int cycle);
     int order[$];
     int start;
     if (instr.req_order.size() > 0) begin
@@ -117,7 +117,7 @@ class avc_fu_model;
     return instr.cpl_order[0] == job.tracked;
   endfunction
 
-  function void drive(ref avc_in_t in);
+  virtual function void drive(ref avc_in_t in);
     int fu = int'(unit);
     in.wr_req_valid[fu] = 1'b0;
     in.wr_req[fu] = random_write_req_t();
@@ -179,7 +179,7 @@ class avc_fu_model;
     drive_junk(in);
   endfunction
 
-  function void observe(avc_in_t in, avc_out_t out);
+  virtual function void observe(avc_in_t in, avc_out_t out);
     int fu = int'(unit);
     if (request_on) begin
       busy_cycles++;
@@ -196,7 +196,7 @@ class avc_fu_model;
     end
   endfunction
 
-  function void reset();
+  virtual function void reset();
     waiting.delete();
     writing.delete();
     request = null;
@@ -207,7 +207,7 @@ class avc_fu_model;
 
   // Drop the jobs of killed tags on the broadcast, and the groups at or above a stop on the event or the
   // interrupt accept
-  function void squash(avc_out_t out);
+  virtual function void squash(avc_out_t out);
     if (out.kill_valid === 1'b1) begin
       logic [NUM_ENTRIES-1:0] mask = out.kill_mask;
       for (int i = waiting.size() - 1; i >= 0; i--)
