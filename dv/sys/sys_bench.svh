@@ -20,6 +20,11 @@ class sys_entry;
   logic [VLEN-1:0] result_bits = '0;
   logic [VLEN-1:0] result_mask = '0;
 
+  // Register writes the units made for it, checked against the sequential model at retirement
+  int written_reg[$];
+  logic [VLEN-1:0] written_data[$];
+  logic [VLEN-1:0] written_mask[$];
+
   // Memory side: load data by field * 256 + element, and store data handed to the store buffer
   mau_op mop;
   logic [63:0] load_value[int];

@@ -216,10 +216,13 @@ class sys_data_test extends avc_sys_test;
                                                   prog.find(accepted).name())};
     for (int u = 0; u < NUM_FUS; u++) begin
       if (iout.step_valid[u])
-        line = {line, $sformatf(" step%0d tag %0d (%0d,%0d) [%0d,%0d] l%b%s%s%s", u, iout.step[u].tag,
+        line = {line, $sformatf(" step%0d #%0d tag %0d (%0d,%0d) [%0d,%0d] l%b d%0d s%0d/%0d/%0d%s%s%s", u,
+                                bench.owner[iout.step[u].tag] != null ? bench.owner[iout.step[u].tag].op.id : -1,
+                                iout.step[u].tag,
                                 iout.step[u].group, iout.step[u].field, iout.step[u].elem_lo, iout.step[u].elem_hi,
-                                iout.step[u].lanes, iout.step[u].first ? " first" : "", iout.step[u].last ? " last" : "",
-                                ready[u] ? "+" : "-")};
+                                iout.step[u].lanes, iout.step[u].dst_reg, iout.step[u].src_reg[0],
+                                iout.step[u].src_reg[1], iout.step[u].src_reg[2], iout.step[u].first ? " first" : "",
+                                iout.step[u].last ? " last" : "", ready[u] ? "+" : "-")};
       if (vin.wr_req_valid[u])
         line = {line, $sformatf(" req%0d tag %0d g%0d.%0d%s", u, vin.wr_req[u].tag, vin.wr_req[u].group,
                                 vin.wr_req[u].field, vout.wr_grant[u] ? $sformatf("+<%0d", vout.wr_elem_limit[u]) : "-")};

@@ -204,6 +204,13 @@ class sys_fu extends avc_fu_model;
     return 1'b1;
   endfunction
 
+  function void stage(sys_job job, logic [VLEN-1:0] data, logic [VLEN-1:0] mask);
+    bench.regs.stage(int'(job.step.dst_reg), data, mask);
+    job.entry.written_reg.push_back(int'(job.step.dst_reg));
+    job.entry.written_data.push_back(data);
+    job.entry.written_mask.push_back(mask);
+  endfunction
+
   // Write the granted group below the limit
   function void write(sys_job job);
     sys_vinstr op = job.entry.op;
@@ -226,14 +233,14 @@ class sys_fu extends avc_fu_model;
           end
           place(job, i, op.sew, value);
         end
-        bench.regs.stage(int'(job.step.dst_reg), job.data, job.mask);
+        stage(job, job.data, job.mask);
       end
       SYS_VMSLTU: begin
         logic [VLEN-1:0] below = '0;
         for (int i = 0; i < min2(e.instr.evl, job.limit); i++) below[i] = 1'b1;
-        bench.regs.stage(int'(job.step.dst_reg), job.data, job.mask & below);
+        stage(job, job.data, job.mask & below);
       end
-      SYS_VREDSUM: bench.regs.stage(int'(job.step.dst_reg), job.data, job.mask);
+      SYS_VREDSUM: stage(job, job.data, job.mask);
       default: begin
         logic [VLEN-1:0] below = '0;
         eew_e wide = op.dst_eew();
@@ -241,7 +248,7 @@ class sys_fu extends avc_fu_model;
           int per = elems_per_group(wide);
           for (int b = 0; b < eew_bits(wide); b++) below[(i % per) * eew_bits(wide) + b] = 1'b1;
         end
-        bench.regs.stage(int'(job.step.dst_reg), job.data, job.mask & below);
+        stage(job, job.data, job.mask & below);
       end
     endcase
   endfunction

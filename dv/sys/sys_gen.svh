@@ -164,12 +164,15 @@ class sys_gen;
     return op;
   endfunction
 
+  // The issue block's double-width source names base + 2g + 1 even when the source fits one
+  // register, so the source of a fractional narrowing takes an even register below v31
   function sys_vinstr narrow(op_class_e unit = FU_ALU);
     sys_vinstr op = start(SYS_VNSRL, unit);
     sys_group_t none[$];
-    sys_group_t a = pick(regs_of(lmul + 1), 1'b1, none);
+    sys_group_t a = pick(max2(2, regs_of(lmul + 1)), 1'b1, none);
     sys_group_t srcs[$] = '{a};
     sys_group_t d = pick(regs_of(lmul), 1'b0, srcs);
+    a.count = regs_of(lmul + 1);
     op.vs2 = a.base;
     op.vd = d.base;
     op.imm = 64'(urange(0, 2 * eew_bits(sew) - 1));

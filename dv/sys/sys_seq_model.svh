@@ -2,6 +2,7 @@
 
 class sys_inflight;
   avc_instr instr;
+  sys_entry entry;
   sys_vinstr op;
   int tag;
   int stag;
@@ -24,8 +25,10 @@ class sys_seq_model;
   string last_writer[SYS_REGS];
   int mapped_cycle[logic [VPN_W-1:0]];
   int cycle;
+  bit trace;
   int executed;
   int stopped;
+  int unit_errors;
   int pages_mapped;
   int resyncs;
 
@@ -112,9 +115,10 @@ class sys_seq_model;
     endcase
   endfunction
 
-  function void dispatched(avc_instr instr, sys_vinstr op, vcu_tag_t tag);
+  function void dispatched(avc_instr instr, sys_vinstr op, vcu_tag_t tag, sys_entry entry);
     sys_inflight e = new();
     e.instr = instr;
+    e.entry = entry;
     e.op = op;
     e.tag = int'(tag);
     e.stag = int'(instr.stag);
@@ -148,8 +152,13 @@ class sys_seq_model;
         if (stop < e.instr.evl) stopped++;
         execute(regs, mem, e.op, e.instr, stop);
         executed++;
+        check_unit_data(e, stop);
         if (e.op.kind != SYS_STORE && stop > e.instr.vstart)
-          for (int r = 0; r < e.op.dst_regs(); r++) last_writer[(e.op.vd + r) % SYS_REGS] = e.op.name();
+          for (int r = 0; r < e.op.dst_regs(); r++) begin
+            last_writer[(e.op.vd + r) % SYS_REGS] = e.op.name();
+            if (trace) $display("  model: %s leaves v%0d %h", e.op.name(), (e.op.vd + r) % SYS_REGS,
+                                regs.regs[(e.op.vd + r) % SYS_REGS]);
+          end
         if (out.ret.outcome == RET_TRAPPED && e.trapped && map_on_trap) begin
           for (int p = 0; p < 2; p++) begin
             map.set(e.fault_addr[VA_W-1:PAGE_W] + VPN_W'(p), 1'b0);
@@ -176,6 +185,36 @@ class sys_seq_model;
       at = find(int'(out.irq_accept.tag), int'(out.irq_accept.stag));
       if (at >= 0) inflight[at].stop = int'(out.irq_accept.vstart);
     end
+  endfunction
+
+  // The units' register writes and store data of a retiring instruction, against its result here,
+  // so that a hazard is reported at the first instruction that computed a wrong value
+  function void check_unit_data(sys_inflight e, int stop);
+    sys_entry b = e.entry;
+    int shown = 0;
+    if (b == null) return;
+    foreach (b.written_reg[k]) begin
+      int r = b.written_reg[k];
+      logic [VLEN-1:0] wrong = (regs.regs[r] ^ b.written_data[k]) & b.written_mask[k];
+      if (wrong == '0) continue;
+      unit_errors++;
+      if (shown++ < 2)
+        sb.fail($sformatf("%s wrote v%0d = %h under mask %h, the sequential model has %h", e.op.name(), r,
+                          b.written_data[k], b.written_mask[k], regs.regs[r]));
+    end
+    if (e.op.kind == SYS_STORE)
+      foreach (b.store_value[key]) begin
+        int elem = key % 256;
+        int field = key / 256;
+        logic [63:0] expected;
+        if (elem < e.instr.vstart || elem >= stop) continue;
+        expected = regs.elem(e.op.vd + field * e.op.regs_of(e.op.sew), elem, e.op.sew);
+        if (b.store_value[key] === expected) continue;
+        unit_errors++;
+        if (shown++ < 2)
+          sb.fail($sformatf("%s handed element %0d field %0d = %h to the store buffer, the sequential model has %h",
+                            e.op.name(), elem, field, b.store_value[key], expected));
+      end
   endfunction
 
   // Registers as every instruction in flight leaves them at its known stop, for the mask and

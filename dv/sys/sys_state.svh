@@ -6,6 +6,7 @@ class sys_regfile;
   logic [VLEN-1:0] regs[SYS_REGS];
 
   // Writes of a cycle land together at its end, after every read of the cycle
+  bit trace;
   int staged_reg[$];
   logic [VLEN-1:0] staged_data[$];
   logic [VLEN-1:0] staged_mask[$];
@@ -52,6 +53,7 @@ class sys_regfile;
     foreach (staged_reg[k]) begin
       int r = staged_reg[k] % SYS_REGS;
       regs[r] = (regs[r] & ~staged_mask[k]) | (staged_data[k] & staged_mask[k]);
+      if (trace) $display("  write v%0d mask %h now %h", r, staged_mask[k], regs[r]);
     end
     staged_reg.delete();
     staged_data.delete();

@@ -38,7 +38,7 @@ module tb_sys;
     issue_disp.tag = vcu_out.disp_tag;
   end
   assign issue_disp_valid = through_issue && !model_on && vcu_in.rst_n && vcu_in.disp_valid && vcu_out.disp_ready;
-  assign issue_cpl_valid = through_issue ? vcu_in.cpl_valid : '0;
+  assign issue_cpl_valid = through_issue && !model_on ? vcu_in.cpl_valid : '0;
   assign issue_out = model_on ? model_out : issue_rtl;
   assign opnd_valid = through_issue ? issue_out.opnd_valid : mau_in.opnd_valid;
   assign opnd = through_issue ? issue_out.opnd : mau_in.opnd;
@@ -226,6 +226,8 @@ module tb_sys;
       model_on = data.issue_model || $test$plusargs("ISSUE_MODEL");
       sys_trace = $test$plusargs("SYS_TRACE");
       data.attach(env, menv);
+      data.bench.regs.trace = sys_trace;
+      data.seq.trace = sys_trace;
       if (model_on) begin
         stand_in = new();
         $display("system: steps come from the bench's in-order stand-in, not the issue block");
@@ -299,7 +301,7 @@ module tb_sys;
                         vcu_out.irq_accept, vcu_out.rel_valid, vcu_out.rel);
         if (accepted != null && through_issue) begin
           entry = data.bench.dispatched(accepted, vcu_out.disp_tag);
-          data.seq.dispatched(accepted, entry.op, vcu_out.disp_tag);
+          data.seq.dispatched(accepted, entry.op, vcu_out.disp_tag, entry);
           if (accepted.is_memory()) begin
             op = data.memory_op(accepted, entry.op);
             follower.dispatched_now(op, vcu_out.disp_tag, accepted.stag);
