@@ -1,31 +1,31 @@
 // Register file, memory, load returns and store buffer of the joined bench
 
-// One dispatched instruction as the FUs and the data path see it
+// Dispatched instruction
 class sys_entry;
   avc_instr instr;
   sys_vinstr op;
   int tag;
   int stag;
-  int seq;
   int stop;
+  int stop_cycle = NEVER;
   bit dead;
   int kill_cycle = NEVER;
   bit retired;
   int retire_cycle = NEVER;
 
-  // Steps taken, by group * 8 + field, and the results of a destination written at the end
+  // Steps taken and results written at the end
   bit taken[int];
   logic [63:0] sum;
   bit sum_first;
   logic [VLEN-1:0] result_bits = '0;
   logic [VLEN-1:0] result_mask = '0;
 
-  // Register writes the units made for it, checked against the sequential model at retirement
+  // Register writes, checked at retirement
   int written_reg[$];
   logic [VLEN-1:0] written_data[$];
   logic [VLEN-1:0] written_mask[$];
 
-  // Memory side: load data by field * 256 + element, and store data handed to the store buffer
+  // Load data and store buffer data by field * 256 + element
   mau_op mop;
   logic [63:0] load_value[int];
   int load_count[int];
@@ -64,7 +64,7 @@ class sys_bench;
   int return_latency = 20;
   int dispatches;
 
-  // Register read port of the issue block: the data follows one cycle after the read
+  // Issue block's register read port
   bit read_was_valid;
   logic [VLEN-1:0] read_data;
   int reads;
@@ -89,8 +89,8 @@ class sys_bench;
     e.op = prog.find(instr);
     e.tag = int'(tag);
     e.stag = int'(instr.stag);
-    e.seq = dispatches++;
     e.stop = instr.evl;
+    dispatches++;
     owner[tag] = e;
     live_entries.push_back(e);
     entry_of_instr[instr] = e;
@@ -108,7 +108,7 @@ class sys_bench;
     return null;
   endfunction
 
-  // The VCU's notices, the retire record ahead of the kill
+  // Apply the VCU's notices, the retire record first
   function void notices(avc_out_t out);
     sys_entry e;
     if (out.ret_valid === 1'b1) begin
@@ -126,12 +126,17 @@ class sys_bench;
         end
     if (out.ans_event_valid === 1'b1 && out.ans_event.kind inside {ANS_TRAP, ANS_TRIM}) begin
       e = find(int'(out.ans_event.tag), int'(out.ans_event.stag));
-      if (e != null)
+      if (e != null) begin
         e.stop = min2(e.stop, out.ans_event.kind == ANS_TRIM ? int'(out.ans_event.vl) : int'(out.ans_event.vstart));
+        e.stop_cycle = cycle;
+      end
     end
     if (out.irq_accept_valid === 1'b1 && !out.irq_accept.after && !out.irq_accept.idle) begin
       e = find(int'(out.irq_accept.tag), int'(out.irq_accept.stag));
-      if (e != null) e.stop = min2(e.stop, int'(out.irq_accept.vstart));
+      if (e != null) begin
+        e.stop = min2(e.stop, int'(out.irq_accept.vstart));
+        e.stop_cycle = cycle;
+      end
     end
   endfunction
 
@@ -146,7 +151,7 @@ class sys_bench;
     regs.staged_mask.delete();
   endfunction
 
-  // Forget entries that nothing refers to any more
+  // Forget finished entries
   function void prune();
     for (int i = live_entries.size() - 1; i >= 0; i--) begin
       sys_entry e = live_entries[i];
@@ -154,7 +159,7 @@ class sys_bench;
     end
   endfunction
 
-  // Register read port
+  // Read data of the last cycle's read
   function logic [VLEN-1:0] read_port_data();
     if (!read_was_valid) return {8{$urandom()}};
     return read_data;
@@ -168,7 +173,7 @@ class sys_bench;
     end
   endfunction
 
-  // Piece of a presented access, found as the MAU scoreboard will match it
+  // Match an access to its piece as the MAU scoreboard does
   function bit access_piece(mau_vcu_follower follower, mem_access_t a, int c, output mau_op op, output int k);
     op = null;
     foreach (follower.intake_order[i]) begin
@@ -183,7 +188,7 @@ class sys_bench;
     return k < op.pieces.size();
   endfunction
 
-  // Offset of a byte of a piece inside its element's field, -1 when the piece does not hold it
+  // Offset of a piece's byte in its element
   function int byte_offset(mau_op op, mau_piece_t p, int b, output int key);
     logic [VA_W-1:0] va = {p.vblock[BLOCK_ADDR_W-1:0], BLOCK_W'(b)};
     int elem = p.elem_of[b];
@@ -193,7 +198,7 @@ class sys_bench;
     return int'(va - op.addr(elem, field));
   endfunction
 
-  // A store access transfers only once the store FU has handed over every byte it writes
+  // Hold a store access until the store FU has handed over its data
   function bit store_ready(mau_vcu_follower follower, mau_out_t out, int c);
     mau_op op;
     mau_piece_t p;
@@ -215,7 +220,7 @@ class sys_bench;
     return 1'b1;
   endfunction
 
-  // Memory transfers: a store writes its buffered data, a load reads and returns later
+  // Write store data, read load data
   function void mem_transfer(mau_in_t in, mau_out_t out, mau_op op);
     mau_piece_t p;
     sys_entry e;
@@ -258,7 +263,7 @@ class sys_bench;
     end
   endfunction
 
-  // Load data back from memory; the return path drops the data of killed instructions
+  // Return load data, dropping it for killed instructions
   function void deliver();
     while (returns.size() > 0 && returns[0].due <= cycle) begin
       sys_return_t r = returns.pop_front();
@@ -273,13 +278,13 @@ class sys_bench;
     end
   endfunction
 
-  // Every byte of a load element is back
+  // Load element back
   function bit load_present(sys_entry e, int field, int elem);
     int key = field * 256 + elem;
     return e.load_count.exists(key) && e.load_count[key] >= e.op.elem_bytes();
   endfunction
 
-  // The load will get no more data: every access is issued and every return delivered
+  // No more load data to come
   function bit load_settled(sys_entry e);
     if (e.mop == null) return 1'b1;
     return e.returns_owed == 0 && e.mop.accesses_left(cycle) == 0 && e.mop.accepted;

@@ -27,7 +27,7 @@ class sys_data_test extends avc_sys_test;
   sys_fu units[NUM_FUS];
   mau_env menv;
 
-  // Steps come from the bench's in-order stand-in instead of the issue block
+  // Steps from the bench's stand-in
   bit issue_model;
 
   // Program shape
@@ -37,12 +37,17 @@ class sys_data_test extends avc_sys_test;
   int weight[T_TEMPLATES];
   int ahead = 4;
 
-  // Unit rates
-  int step_ready_pct = 80;
-  int request_delay_max = 2;
-  int cpl_delay_max = 2;
+  // Unit rates, drawn per unit so that a slow unit leaves older work behind
+  int step_ready_pct[NUM_FUS];
+  int request_delay_max[NUM_FUS];
+  int cpl_delay_max[NUM_FUS];
 
-  // Issue block errors the test provokes on purpose
+  // Beat port stability
+  bit beat_waiting;
+  mau_operand_t waiting_beat;
+  int beat_kill_cycle[NUM_ENTRIES];
+
+  // Expected issue block errors
   logic [ISSUE_ERR_W-1:0] expected_issue_errors = '0;
   logic [ISSUE_ERR_W-1:0] seen_issue_errors = '0;
 
@@ -63,9 +68,15 @@ class sys_data_test extends avc_sys_test;
     fault_pct = 0;
     misalign_pct = 0;
     foreach (weight[t]) weight[t] = 0;
+    for (int u = 0; u < NUM_FUS; u++) begin
+      step_ready_pct[u] = chance(30) ? urange(20, 60) : urange(60, 100);
+      request_delay_max[u] = urange(0, 6);
+      cpl_delay_max[u] = urange(0, 8);
+    end
     more(env);
     build();
-    $display("program: %0d instructions", gen.ops.size());
+    $display("program: %0d instructions; units take steps %0d/%0d/%0d/%0d/%0d%% of cycles", gen.ops.size(),
+             step_ready_pct[0], step_ready_pct[1], step_ready_pct[2], step_ready_pct[3], step_ready_pct[4]);
   endfunction
 
   virtual function void configure_mau(mau_env menv);
@@ -73,7 +84,7 @@ class sys_data_test extends avc_sys_test;
     this.menv = menv;
   endfunction
 
-  // Build the program into gen.ops; the default is strips of random templates by weight
+  // Build strips of weighted templates
   virtual function void build();
     for (int s = 0; s < strips; s++) begin
       int length = urange(strip_min, strip_max);
@@ -98,7 +109,7 @@ class sys_data_test extends avc_sys_test;
     return T_ALU;
   endfunction
 
-  // Instructions of one template in the current strip, with a fallback where the shape does not allow it
+  // Emit one template, or a fallback the strip's shape allows
   function void emit(sys_template_e t);
     case (t)
       T_LOAD: void'(gen.any_memory(1'b1));
@@ -125,13 +136,13 @@ class sys_data_test extends avc_sys_test;
     endcase
   endfunction
 
-  // Memory accesses keep their own order; the LSU model stays silent for them
+  // Keep the LSU model silent for memory instructions
   virtual function void drive(avc_env env, ref avc_in_t in);
     avc_instr instr = env.scalar.current;
     if (in.disp_valid && instr != null && instr.is_memory()) instr.xlate_manual = 1'b1;
   endfunction
 
-  // Bench models, once both environments exist
+  // Build the bench models
   virtual function void attach(avc_env env, mau_env menv);
     bench = new(env.sb, prog);
     seq = new(menv.map, env.sb);
@@ -140,15 +151,14 @@ class sys_data_test extends avc_sys_test;
     bench.return_latency = menv.mem.return_latency;
     for (int u = 0; u < NUM_FUS; u++) begin
       units[u] = new(op_class_e'(u), env.knobs, bench);
-      units[u].ready_pct = step_ready_pct;
-      units[u].request_delay_max = request_delay_max;
-      units[u].cpl_delay_max = cpl_delay_max;
+      units[u].ready_pct = step_ready_pct[u];
+      units[u].request_delay_max = request_delay_max[u];
+      units[u].cpl_delay_max = cpl_delay_max[u];
       env.fu[u] = units[u];
     end
   endfunction
 
-  // The instruction the memory address unit expects, with the mask and indices that the registers
-  // hold in program order
+  // MAU instruction with the mask and indices of program order
   function mau_op memory_op(avc_instr instr, sys_vinstr op);
     mau_op m = new();
     sys_regfile rf;
@@ -175,7 +185,7 @@ class sys_data_test extends avc_sys_test;
     env.wait_idle();
   endtask
 
-  // Hand ops [from, to) to the scalar core, a few ahead of its dispatch port
+  // Hand ops [from, to) to the scalar core
   task feed(avc_env env, int from, int to);
     for (int i = from; i < to; i++) begin
       while (env.scalar.stream.size() >= ahead) env.wait_cycles(1);
@@ -184,10 +194,12 @@ class sys_data_test extends avc_sys_test;
     end
   endtask
 
-  // Progress, and the program's own vl for refetched copies. The scalar core model trims the vl of
-  // the instructions that a trim kills, as a later vsetvl would; here every instruction keeps its
-  // own vl, so that an index or gather vector covers the elements of the access that reads it.
+  // Restore the program's vl in refetched copies after a trim. The scalar core model trims the
+  // vl of the instructions that a trim kills, as a later vsetvl would, but here an index or
+  // gather vector must keep covering the elements of the instruction that reads it.
   virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
+    if (out.kill_valid === 1'b1 && in.rst_n === 1'b1)
+      for (int t = 0; t < NUM_ENTRIES; t++) if (out.kill_mask[t]) beat_kill_cycle[t] = env.cycle;
     if (out.ans_event_valid === 1'b1 && out.ans_event.kind == ANS_TRIM)
       foreach (env.scalar.stream[i]) begin
         sys_vinstr op = prog.find(env.scalar.stream[i]);
@@ -204,7 +216,7 @@ class sys_data_test extends avc_sys_test;
     end
   endfunction
 
-  // One line per cycle with the traffic of the joined bench, under +SYS_TRACE
+  // Trace line for +SYS_TRACE
   function void trace(avc_env env, avc_in_t vin, avc_out_t vout, mau_in_t min, mau_out_t mout, issue_out_t iout,
                       logic [NUM_FUS-1:0] ready, avc_instr accepted);
     string line = "";
@@ -253,12 +265,25 @@ class sys_data_test extends avc_sys_test;
     if (line != "") $display("%0d:%s", env.cycle, line);
   endfunction
 
-  // Each cycle of the joined bench, after every model has seen it
+  // Check the issue block's outputs
   virtual function void system_cycle(avc_env env, mau_in_t min, mau_out_t mout, issue_out_t iout, logic rst_n);
     if (rst_n !== 1'b1) begin
+      if (iout.step_valid !== '0 || iout.rf_read_valid !== 1'b0 || iout.opnd_valid !== 1'b0)
+        env.sb.fail($sformatf("issue block output valid in a reset cycle: steps %b read %b beat %b", iout.step_valid,
+                              iout.rf_read_valid, iout.opnd_valid));
       seen_issue_errors = '0;
+      beat_waiting = 1'b0;
       return;
     end
+
+    // Check that a waiting beat stays presented. The environment has counted this cycle
+    // already, so the last one is env.cycle - 2.
+    if (beat_waiting && (iout.opnd_valid !== 1'b1 || iout.opnd !== waiting_beat)
+        && beat_kill_cycle[waiting_beat.tag] != env.cycle - 2)
+      env.sb.fail($sformatf("issue block beat for tag %0d withdrawn or changed before the address unit took it",
+                            waiting_beat.tag));
+    beat_waiting = iout.opnd_valid === 1'b1 && mout.opnd_ready !== 1'b1;
+    waiting_beat = iout.opnd;
     if ($isunknown({iout.step_valid, iout.rf_read_valid, iout.opnd_valid, iout.err_status}))
       env.sb.fail($sformatf("issue block valid or error output unknown: steps %b read %b beat %b errors %b",
                             iout.step_valid, iout.rf_read_valid, iout.opnd_valid, iout.err_status));
@@ -270,7 +295,7 @@ class sys_data_test extends avc_sys_test;
     end
   endfunction
 
-  // Final register file and memory against the sequential model
+  // Compare the final state
   function void compare(avc_env env);
     int bad_regs = 0;
     int bad_bytes = 0;
@@ -319,9 +344,11 @@ class sys_data_test extends avc_sys_test;
   virtual function void report(avc_env env, mau_env menv, sys_load_return loads);
     int taken = 0;
     int dropped = 0;
+    int poisoned = 0;
     foreach (units[u]) begin
       taken += units[u].steps_taken;
       dropped += units[u].steps_dropped;
+      poisoned += units[u].poisoned_lanes;
     end
     $display("system: %0d instructions executed by the sequential model, %0d stopped, %0d resyncs, %0d pages mapped after traps",
              seq.executed, seq.stopped, seq.resyncs, seq.pages_mapped);
@@ -330,6 +357,8 @@ class sys_data_test extends avc_sys_test;
              units[4].steps_taken, bench.reads);
     $display("system: load bytes %0d, store bytes %0d, store accesses held for data %0d cycles",
              bench.load_bytes, bench.store_bytes, bench.store_waits);
+    $display("system: steps that leave out a lane %0d, load elements written without data %0d, store bytes without data %0d, unit writes unlike the sequential model %0d",
+             poisoned, bench.missing_load_data, bench.missing_store_data, seq.unit_errors);
     compare(env);
     extra_report(env, menv);
   endfunction
@@ -430,7 +459,7 @@ class sys_compress_test extends sys_data_test;
   endfunction
 endclass
 
-// Compares at short vl, and the masked instructions that read their v0
+// Compares at short vl with masked readers
 class sys_compare_short_test extends sys_data_test;
   `avc_register_test(sys_compare_short_test, "sys_compare_short")
 
@@ -461,7 +490,7 @@ class sys_segment_test extends sys_data_test;
   endfunction
 endclass
 
-// Indexed loads and stores whose index comes from the vand just before them
+// Indexed accesses behind a vand
 class sys_indexed_test extends sys_data_test;
   `avc_register_test(sys_indexed_test, "sys_indexed")
 
@@ -475,7 +504,7 @@ class sys_indexed_test extends sys_data_test;
   endfunction
 endclass
 
-// Traps, trims, interrupts and flushes in the middle of dependent chains
+// Traps, trims, interrupts and flushes in mid-chain
 class sys_stops_test extends sys_data_test;
   `avc_register_test(sys_stops_test, "sys_stops")
 
@@ -500,7 +529,7 @@ class sys_stops_test extends sys_data_test;
     strips = 60;
   endfunction
 
-  // A few pages of the region fault until a trap on them retires, and the page after it always faults
+  // Fault some region pages and the trim page
   virtual function void attach(avc_env env, mau_env menv);
     super.attach(env, menv);
     for (int p = 0; p < gen.region_pages; p++)
@@ -508,11 +537,10 @@ class sys_stops_test extends sys_data_test;
     menv.map.set((gen.region >> PAGE_W) + VPN_W'(gen.region_pages), 1'b1);
   endfunction
 
-  // Faulting pages come back after a trap maps them, so every kind of stop keeps coming. A page
-  // changes only while no memory instruction in flight touches it, because the address unit's
-  // model takes each instruction's faults from the page map at its dispatch. A page mapped by a
-  // trap stays mapped a while, so that the resumed copy does not fault again at its vstart, which
-  // the issue block and the VCU treat differently (see the known issue sys_trap_at_vstart).
+  // Fault pages again after traps map them. A page changes only while no instruction in flight
+  // touches it, because the MAU's model takes faults from the page map at dispatch. A page that a
+  // trap mapped stays mapped for a while, so that the resumed copy cannot fault again at its
+  // vstart, which the VCU and the issue block handle differently (known issue sys_trap_at_vstart).
   virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
     bit busy[logic [VPN_W-1:0]];
     super.observe(env, in, out);
@@ -539,7 +567,7 @@ class sys_stops_test extends sys_data_test;
   endfunction
 endclass
 
-// Reset of every block in mid-traffic; the sequential model takes the state at each reset
+// Resets in mid-traffic; the sequential model takes the bench's state at each one
 class sys_reset_traffic_test extends sys_data_test;
   `avc_register_test(sys_reset_traffic_test, "sys_reset_traffic")
 

@@ -17,7 +17,7 @@ class sys_job;
   int limit;
   int cpl_cycle = NEVER;
 
-  // Destination bits, per-element values and activity after the read
+  // Read results
   logic [VLEN-1:0] data;
   logic [VLEN-1:0] mask;
   logic [63:0] value[int];
@@ -33,12 +33,14 @@ class sys_fu extends avc_fu_model;
   sys_job jobs[$];
   sys_job presented;
 
-  // Step port as the issue block drives it this cycle
+  // Step port, and the step left waiting last cycle
   logic step_valid;
   issue_step_t step;
   bit step_ready;
+  bit waiting_step;
+  issue_step_t waited;
 
-  // Rates set by the test
+  // Rates
   int ready_pct = 80;
   int depth = 6;
   int request_delay_max = 2;
@@ -65,12 +67,13 @@ class sys_fu extends avc_fu_model;
 
   virtual function void reset();
     jobs.delete();
+    waiting_step = 1'b0;
     presented = null;
     request_on = 1'b0;
     step_ready = 1'b0;
   endfunction
 
-  // Source bit as this step reads it: a lane the step does not name reads back inverted
+  // Read a source bit; a lane the step leaves out reads back inverted
   function bit lane_bit(sys_job job, int r, int b);
     bit value = bench.regs.bit_at(r, b);
     if (!job.step.lanes[b / LANE_BITS]) return !value;
@@ -85,12 +88,12 @@ class sys_fu extends avc_fu_model;
     return value;
   endfunction
 
-  // First register of a role, from the step
+  // First register of a role
   function int src_reg(sys_job job, sys_role_e role);
     return int'(job.step.src_reg[job.entry.op.slot[role]]);
   endfunction
 
-  // Element i of a per-step source at its own EEW
+  // Element of a per-step source
   function logic [63:0] step_source(sys_job job, sys_role_e role, int i, eew_e eew);
     int per = elems_per_group(eew);
     int step_per = elems_per_group(job.entry.op.step_eew());
@@ -104,7 +107,7 @@ class sys_fu extends avc_fu_model;
     return lane_bit(job, 0, i);
   endfunction
 
-  // Place a destination element in the step's register, in the lanes the step names
+  // Place a result in the step's lanes
   function void place(sys_job job, int i, eew_e eew, logic [63:0] value);
     int per = elems_per_group(eew);
     int bits = eew_bits(eew);
@@ -115,7 +118,7 @@ class sys_fu extends avc_fu_model;
     end
   endfunction
 
-  // The read in the cycle after the take: sources, mask and the result of the step
+  // Read the sources and compute the step
   function void read(sys_job job);
     sys_vinstr op = job.entry.op;
     sys_entry e = job.entry;
@@ -186,11 +189,11 @@ class sys_fu extends avc_fu_model;
       end
     endcase
     if (job.writes) job.ready_cycle = cycle + 1 + urange(0, request_delay_max);
-    foreach (job.step.lanes[l]) if (!job.step.lanes[l]) poisoned_lanes++;
+    if (job.step.lanes != '1) poisoned_lanes++;
   endfunction
 
-  // A load step is ready once every active element below its known stop is back, or once
-  // nothing more will come back, which the write then reports
+  // A load step waits for its data below the stop. When no more data can come, the write
+  // goes ahead and reports every element without data.
   function bit load_ready(sys_job job);
     int top = min2(job.hi, job.entry.stop - 1);
     for (int i = job.lo; i <= top; i++)
@@ -262,7 +265,7 @@ class sys_fu extends avc_fu_model;
     in.cpl[fu] = random_complete_t();
     step_ready = jobs.size() < depth && chance(ready_pct);
 
-    // The oldest group ready to write asks for the grant, so no younger one stands in front of it
+    // Request the oldest ready group
     presented = null;
     foreach (jobs[i])
       if (ready(jobs[i])) begin
@@ -277,7 +280,7 @@ class sys_fu extends avc_fu_model;
       in.wr_req[fu].field = FIELD_W'(presented.write_field);
     end
 
-    // One completion report a cycle, after the write
+    // Report one completion
     foreach (jobs[i])
       if (jobs[i].granted && jobs[i].cpl_cycle <= cycle) begin
         due = jobs[i];
@@ -293,14 +296,14 @@ class sys_fu extends avc_fu_model;
     end
   endfunction
 
-  // Take a presented step, checking that it names an instruction of this unit
+  // Take a step
   function void take();
     sys_entry e = bench.owner[step.tag];
     sys_job job;
     int key = int'(step.group) * 8 + int'(step.field);
     steps_taken++;
 
-    // A step presented in the cycle of its kill or retire record may be taken, and is dropped
+    // Drop a step taken in its kill or retire cycle
     if (e != null && e.op.unit == unit && (e.kill_cycle == cycle || e.retire_cycle == cycle)) begin
       steps_dropped++;
       return;
@@ -336,7 +339,7 @@ class sys_fu extends avc_fu_model;
   virtual function void observe(avc_in_t in, avc_out_t out);
     int fu = int'(unit);
 
-    // Reads see the register file before this cycle's writes
+    // Read before this cycle's writes
     foreach (jobs[i]) if (!jobs[i].read_done && jobs[i].take_cycle < cycle) read(jobs[i]);
 
     if (request_on) begin
@@ -353,13 +356,27 @@ class sys_fu extends avc_fu_model;
       busy_cycles++;
     end
 
-    // Steps that write nothing leave once read
+    // Retire steps that write nothing
     for (int i = jobs.size() - 1; i >= 0; i--) if (jobs[i].read_done && !jobs[i].writes) jobs.delete(i);
 
+    check_stable();
     if (step_valid === 1'b1 && step_ready) take();
+    waiting_step = step_valid === 1'b1 && !step_ready;
+    waited = step;
   endfunction
 
-  // Drop taken steps of killed and retired instructions, and ungranted steps at or above a stop
+  // Check that a waiting step stays presented
+  function void check_stable();
+    sys_entry e;
+    if (!waiting_step || (step_valid === 1'b1 && step === waited)) return;
+    e = bench.owner[waited.tag];
+    if (e == null || e.kill_cycle == cycle - 1 || e.retire_cycle == cycle - 1 || e.retired || e.dead) return;
+    if (e.stop_cycle == cycle - 1 && int'(waited.elem_lo) >= e.stop) return;
+    bench.sb.fail($sformatf("FU %0d: step (%0d, %0d) of %s withdrawn or changed before it was taken", unit,
+                            waited.group, waited.field, e.name()));
+  endfunction
+
+  // Drop steps of killed or retired instructions, and ungranted ones at or above a stop
   virtual function void squash(avc_out_t out);
     for (int i = jobs.size() - 1; i >= 0; i--) begin
       sys_job job = jobs[i];

@@ -1,4 +1,4 @@
-// Program generator: strips of instructions that read what the previous ones wrote
+// Program generator
 
 typedef struct {
   int base;
@@ -8,18 +8,18 @@ typedef struct {
 class sys_gen;
   sys_vinstr ops[$];
 
-  // Strip shape, as a vsetvli would set it
+  // Strip shape
   eew_e sew = EEW_32;
   int lmul;
   int vl = 8;
 
-  // Recent destinations and sources, for read-after-write, write-after-read and write-after-write
+  // Recent destinations and sources
   sys_group_t written[$];
   sys_group_t read_from[$];
   int recent_pct = 75;
   int war_pct = 20;
 
-  // Memory region and its pages
+  // Memory region
   logic [VA_W-1:0] region = 64'h4000_0000;
   int region_pages = 4;
 
@@ -27,7 +27,7 @@ class sys_gen;
   int short_vl_pct = 30;
   bit mask_ready;
 
-  // Rates of the memory modes and of segments
+  // Memory mode weights
   int unit_weight = 4;
   int strided_weight = 2;
   int indexed_weight = 2;
@@ -36,10 +36,10 @@ class sys_gen;
   int mask_mode_weight = 1;
   int segment_pct = 20;
 
-  // Unit-stride and fault-only-first accesses that start below a page boundary and cross it
+  // Page-crossing unit-stride accesses
   int cross_pct;
 
-  // A page past the region that faults for good: fault-only-first loads run into it and trim
+  // Faulting page past the region for trims
   bit trim_page;
   int trim_pct;
 
@@ -70,7 +70,7 @@ class sys_gen;
     return 1'b0;
   endfunction
 
-  // A group of regs registers aligned to its size, off v0 unless v0 is allowed, away from avoid
+  // Pick an aligned register group, mostly near recent ones
   function sys_group_t pick(int regs, bit source, sys_group_t avoid[$], bit allow_v0 = 1'b0);
     sys_group_t g;
     g.count = regs;
@@ -129,7 +129,7 @@ class sys_gen;
     if (dst.count > 0) note_write(dst);
   endfunction
 
-  // Element-wise arithmetic of SEW at LMUL
+  // Element-wise arithmetic
   function sys_vinstr arith(sys_kind_e kind, op_class_e unit);
     sys_vinstr op = start(kind, unit);
     sys_group_t none[$];
@@ -199,7 +199,7 @@ class sys_gen;
     return op;
   endfunction
 
-  // Index vector kept below VLMAX, then the gather
+  // Index below VLMAX, then the gather
   function sys_vinstr gather();
     sys_vinstr op;
     sys_vinstr index = arith(SYS_VAND, FU_ALU);
@@ -260,7 +260,7 @@ class sys_gen;
     return op;
   endfunction
 
-  // Compare into a mask register, v0 half the time so that masked instructions follow it
+  // Compare, into v0 half the time
   function sys_vinstr compare(bit to_v0 = 1'b0);
     sys_vinstr op = start(SYS_VMSLTU, FU_ALU);
     sys_group_t none[$];
@@ -297,13 +297,13 @@ class sys_gen;
     return MEM_MASK;
   endfunction
 
-  // Address of a span of bytes inside the region, aligned to the element size
+  // Place a span in the region
   function logic [VA_W-1:0] place_in_region(int span, int align);
     int room = region_pages * 4096 - span;
     return region + VA_W'((urange(0, max2(room, 0)) / align) * align);
   endfunction
 
-  // Load or store in the current strip; the index of an indexed access comes from a vand just before it
+  // Load or store, with a vand before it for an index
   function sys_vinstr memory(bit load, mem_mode_e mode, int nf = 1, eew_e index_eew = EEW_8);
     sys_vinstr op = start(load ? SYS_LOAD : SYS_STORE, load ? FU_LOAD : FU_STORE);
     sys_group_t none[$];
@@ -376,7 +376,7 @@ class sys_gen;
     return op;
   endfunction
 
-  // Fields that fit: nf groups of max(EMUL, 1) registers in eight
+  // Pick a field count that fits
   function int pick_nf();
     int most = 8 / regs_of(lmul);
     if (most < 2 || !chance(segment_pct)) return 1;

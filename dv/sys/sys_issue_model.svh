@@ -1,6 +1,6 @@
 // In-order stand-in for the issue block, which checks the bench itself
 
-// Every output of avc_issue for one cycle
+// Outputs of avc_issue
 typedef struct packed {
   logic [NUM_FUS-1:0] step_valid;
   issue_step_t [NUM_FUS-1:0] step;
@@ -18,7 +18,6 @@ class sys_issue_slot;
   int next_group;
   int next_field;
   int reports_owed;
-  bit taken_any;
   bit freed;
   int order;
 endclass
@@ -114,7 +113,7 @@ class sys_issue_model;
         break;
       end
 
-    // One operand read a cycle, once the reading instruction is the oldest in the block
+    // Read one operand
     if (reads.size() > 0 && beats.size() + read_inflight < BEAT_DEPTH && reads[0].regs.size() > 0) begin
       sys_read_job job = reads[0];
       bit go = job.slot == null || job.slot.freed;
@@ -131,7 +130,7 @@ class sys_issue_model;
     end
   endfunction
 
-  // Transfers and notices of the cycle
+  // Apply the cycle's transfers and notices
   function void observe(issue_out_t out, logic [NUM_FUS-1:0] step_ready, logic [VLEN-1:0] read_data,
                         logic opnd_ready, logic disp_valid, issue_disp_t disp, avc_in_t vin, avc_out_t vout);
     // Beats and reads
@@ -160,7 +159,6 @@ class sys_issue_model;
       foreach (slots[i]) begin
         sys_issue_slot s = slots[i];
         if (s.disp.tag != out.step[fu].tag || s.freed) continue;
-        s.taken_any = 1'b1;
         if (s.disp.dst.kind == DST_STEP) s.reports_owed++;
         if (s.disp.dst.kind inside {DST_END, DST_MASK} && out.step[fu].last) s.reports_owed++;
         s.next_field++;
@@ -181,7 +179,7 @@ class sys_issue_model;
             break;
           end
 
-    // Retire record, then kill, then stops
+    // Notices
     if (vout.ret_valid === 1'b1)
       foreach (slots[i])
         if (slots[i].disp.tag == vout.ret.tag && slots[i].disp.stag == vout.ret.stag) begin
@@ -213,7 +211,7 @@ class sys_issue_model;
     if (disp_valid === 1'b1) add(disp);
   endfunction
 
-  // Steps at or above the stop are dropped, and so are the reports of taken ones, which no FU writes
+  // Drop steps at or above a stop, with the reports of taken ones
   function void stop(vcu_tag_t tag, scalar_tag_t stag, int at);
     foreach (slots[i]) begin
       sys_issue_slot s = slots[i];

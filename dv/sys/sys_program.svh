@@ -18,7 +18,7 @@ typedef enum int {
   SYS_STORE
 } sys_kind_e;
 
-// Operand roles, in the order of the slot table
+// Operand roles
 typedef enum int {
   ROLE_VS1 = 0,
   ROLE_VS2 = 1,
@@ -29,7 +29,7 @@ function automatic int eew_bits(eew_e eew);
   return 8 << int'(eew);
 endfunction
 
-// Elements of VLEN bits at an EEW shifted by a log2 register count, at least one
+// VLMAX at an EEW and log2 LMUL
 function automatic int vlmax_at(eew_e eew, int lmul);
   int elems = elems_per_group(eew);
   if (lmul >= 0) return min2(MAX_ELEMS, elems << lmul);
@@ -45,7 +45,7 @@ function automatic logic [63:0] sext_bits(logic [63:0] value, int bits);
   return value | ~((64'd1 << bits) - 64'd1);
 endfunction
 
-// Element result of the arithmetic kinds; a is vs2, b is vs1 or the immediate, c is the old vd
+// Element result, from vs2 (a), vs1 or the scalar (b) and the old vd (c)
 function automatic logic [63:0] sys_calc(sys_kind_e kind, eew_e sew, logic [63:0] a, logic [63:0] b,
                                          logic [63:0] c);
   int bits = eew_bits(sew);
@@ -68,7 +68,7 @@ class sys_vinstr;
   sys_kind_e kind = SYS_VADD;
   op_class_e unit = FU_ALU;
 
-  // Shape: SEW (the data EEW of a memory access) and log2 of LMUL (of the data EMUL)
+  // SEW and log2 LMUL, the data EEW and EMUL for a memory access
   eew_e sew = EEW_32;
   int lmul;
   int vl;
@@ -87,7 +87,7 @@ class sys_vinstr;
   logic [VA_W-1:0] base = '0;
   logic [VA_W-1:0] stride = '0;
 
-  // Source slot of each role, -1 when the role is not read
+  // Source slot of each role
   int slot[3] = '{-1, -1, -1};
 
   function new();
@@ -110,7 +110,7 @@ class sys_vinstr;
     return is_memory() && !(mode inside {MEM_WHOLE, MEM_MASK}) && nf > 1;
   endfunction
 
-  // Element widths of the destination and of vs2
+  // Operand widths
   function eew_e dst_eew();
     if (kind == SYS_VWADD) return eew_e'(int'(sew) + 1);
     return sew;
@@ -122,12 +122,12 @@ class sys_vinstr;
     return sew;
   endfunction
 
-  // Step EEW: the destination's, or the stepped source's when the destination is written at the end
+  // Step EEW, which is SEW for a destination written at the end
   function eew_e step_eew();
     return dst_eew();
   endfunction
 
-  // Log2 of the registers an operand group spans, before rounding up to one register
+  // Log2 of an operand group's registers
   function int regs_log2(eew_e eew);
     if (is_memory() && mode == MEM_WHOLE) return $clog2(whole_regs);
     if (is_memory() && mode == MEM_MASK) return 0;
@@ -142,7 +142,7 @@ class sys_vinstr;
     return vlmax_at(sew, lmul);
   endfunction
 
-  // Registers the destination covers, every field included
+  // Destination registers of every field
   function int dst_regs();
     if (single_group()) return 1;
     return nf * regs_of(dst_eew());
@@ -152,7 +152,7 @@ class sys_vinstr;
     return 1 << int'(sew);
   endfunction
 
-  // Virtual address of field f of element i, with the index already read
+  // Address of field f of element i
   function logic [VA_W-1:0] addr(int i, int f, logic [63:0] index = '0);
     case (mode)
       MEM_STRIDED: return base + stride * VA_W'(i) + VA_W'(f * elem_bytes());
@@ -162,7 +162,7 @@ class sys_vinstr;
     endcase
   endfunction
 
-  // Fill the dispatch fields the scalar core sends to the VCU
+  // Dispatch fields for the VCU
   function avc_instr make_instr();
     avc_instr instr = new();
     instr.op_class = unit;
@@ -194,7 +194,7 @@ class sys_vinstr;
     return s;
   endfunction
 
-  // Tags, lengths and operand shapes for the issue block, from the instruction as dispatched
+  // Dispatch payload for the issue block
   function issue_disp_t issue_shape(avc_instr instr);
     issue_disp_t d = '0;
     src_use_e use_of[3];
@@ -275,7 +275,7 @@ class sys_vinstr;
     return d;
   endfunction
 
-  // Give every used role a slot, in a random order
+  // Shuffle the source slots
   function void place_slots();
     int free[$] = '{0, 1, 2};
     free.shuffle();
@@ -331,7 +331,7 @@ class sys_vinstr;
   endfunction
 endclass
 
-// Instruction of each dispatched copy; a refetched or resumed copy names the one it was cloned from
+// Program, found from any refetched or resumed copy
 class sys_program;
   sys_vinstr op_of[avc_instr];
   sys_vinstr listing[$];

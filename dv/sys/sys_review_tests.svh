@@ -1,11 +1,11 @@
-// Directed programs for the issue block's design-review findings, and its known spec conflict
+// Directed programs for the issue block
 
-// Base of the directed programs: a fixed list of instructions with random data and timing
+// Fixed instruction list with random data and timing
 class sys_directed_test extends sys_data_test;
   virtual function void build();
   endfunction
 
-  // Register group of a segment access: nf fields of max(EMUL, 1) registers each
+  // Segment access at a chosen group
   function sys_vinstr segment(bit load, mem_mode_e mode, int nf, int vd, logic [VA_W-1:0] base, bit masked = 1'b0);
     sys_vinstr op = gen.memory(load, mode, nf);
     op.vd = vd;
@@ -14,7 +14,7 @@ class sys_directed_test extends sys_data_test;
     return op;
   endfunction
 
-  // An element-wise instruction on chosen registers, in the current strip
+  // Element-wise instruction on chosen registers
   function sys_vinstr on_regs(sys_kind_e kind, op_class_e unit, int vd, int vs2, int vs1 = -1,
                               logic [63:0] imm = '0);
     sys_vinstr op = gen.arith(kind, unit);
@@ -26,7 +26,7 @@ class sys_directed_test extends sys_data_test;
     return op;
   endfunction
 
-  // Store a whole register to its own slot of the region, so later instructions cannot hide its value
+  // Save a register to its own memory slot
   function void save(int r, int slot);
     sys_vinstr op = gen.memory(1'b0, MEM_WHOLE);
     op.whole_regs = 1;
@@ -41,7 +41,7 @@ endclass
 class sys_review_i1_test extends sys_directed_test;
   `avc_register_test(sys_review_i1_test, "sys_review_i1")
 
-  // nf, SEW and log2 of EMUL of each case; vlseg3e8 at m1 and vlseg4e8 at mf2 are the review's
+  // nf, SEW and log2 EMUL; the first two are the review's cases
   int shapes[$][3] = '{'{3, 0, 0}, '{4, 0, -1}, '{3, 1, 1}, '{5, 0, -1}, '{5, 2, -2}, '{7, 1, -1}, '{7, 0, -3},
                       '{3, 2, -1}, '{6, 3, 0}, '{8, 0, -2}, '{2, 0, 2}, '{5, 3, 0}, '{7, 2, 0}};
 
@@ -65,7 +65,7 @@ class sys_review_i1_test extends sys_directed_test;
         logic [VA_W-1:0] to = gen.region + VA_W'(4096 + urange(0, 200) * 8);
         gen.strip(sew, lmul, round == 0 ? vlmax_at(sew, lmul) : urange(1, vlmax_at(sew, lmul)));
 
-        // Load the segments, then read every field into v24 to v31
+        // Load, then read every field
         void'(segment(1'b1, chance(70) ? MEM_UNIT : MEM_STRIDED, nf, vd, from));
         for (int f = 0; f < nf; f++) begin
           int reader = 24 + (f * regs) % 8;
@@ -73,7 +73,7 @@ class sys_review_i1_test extends sys_directed_test;
           save(reader, slot++);
         end
 
-        // Rewrite each field in place, store the group as segments and load it back elsewhere
+        // Rewrite, store and load back
         for (int f = 0; f < nf; f++)
           void'(on_regs(f % 2 ? SYS_VXOR : SYS_VADD, FU_ALU, vd + f * regs, vd + f * regs, extra,
                         64'h5a5a_5a5a_5a5a_5a5a));
@@ -118,7 +118,7 @@ class sys_review_i2_test extends sys_directed_test;
     save(5, slot++);
   endfunction
 
-  // Gather one chosen element through an index built by a vand with zero and a vxor
+  // Gather one chosen element
   function void case_gather(eew_e sew, int vl, int index);
     sys_vinstr op;
     gen.strip(sew, 0, vl);
@@ -210,7 +210,7 @@ class sys_review_i3_test extends sys_directed_test;
     sys_vinstr last[$];
     gen.strip(EEW_32, 0, 8);
 
-    // Mask in v0 and the index vectors in v20 and v22, resolved before the stores
+    // Mask and indices, resolved before the stores
     void'(gen.compare(1'b1));
     for (int k = 0; k < 3; k++) begin
       sys_vinstr load = gen.memory(1'b1, k == 0 ? MEM_UNIT : MEM_INDEXED, 1, EEW_32);
@@ -226,7 +226,7 @@ class sys_review_i3_test extends sys_directed_test;
     first = gen.ops;
     gen.ops.delete();
 
-    // Stores that hold every record, then the loads and a reader of each
+    // Stores, then the loads and their readers
     for (int s = 0; s < stores; s++) begin
       sys_vinstr st = gen.memory(1'b0, MEM_UNIT, 1);
       st.base = gen.region + VA_W'(s * 64);
@@ -342,7 +342,7 @@ class sys_review_i4_test extends sys_directed_test;
       late_accesses++;
   endfunction
 
-  // Every byte below the stop holds the register data, and none at or above it was written
+  // Check every byte of the store
   virtual function void extra_report(avc_env env, mau_env menv);
     int wrong = 0;
     env.sb.check(stopped_store, $sformatf("the interrupt did not stop the store (accept at %0d)", accept_cycle));
@@ -392,7 +392,7 @@ class sys_trap_at_vstart_test extends sys_directed_test;
     seq.map_on_trap = 1'b0;
   endfunction
 
-  // The load unit takes no step before the trap, so the issue block drops the load's only step
+  // Hold the load unit until the trap, so the issue block drops the only step
   virtual task run(avc_env env);
     env.wait_reset_done();
     env.scalar.resume = 1'b0;

@@ -1,4 +1,4 @@
-// Sequential model of the program: architectural state at retirement
+// Sequential model of the program
 
 class sys_inflight;
   avc_instr instr;
@@ -45,7 +45,7 @@ class sys_seq_model;
     return value;
   endfunction
 
-  // Run one instruction on a register file and memory for the elements below stop
+  // Execute the elements below the stop
   function void execute(sys_regfile rf, sys_memory m, sys_vinstr op, avc_instr instr, int stop);
     int lo = instr.vstart;
     int hi = min2(instr.evl, stop);
@@ -131,7 +131,7 @@ class sys_seq_model;
     return -1;
   endfunction
 
-  // The VCU's notices of one cycle, the retire record ahead of the kill
+  // Apply the VCU's notices, the retire record first
   function void notices(avc_out_t out);
     int at;
     if (out.ret_valid === 1'b1) begin
@@ -187,8 +187,8 @@ class sys_seq_model;
     end
   endfunction
 
-  // The units' register writes and store data of a retiring instruction, against its result here,
-  // so that a hazard is reported at the first instruction that computed a wrong value
+  // Check the units' writes and store data of a retiring instruction, so that a hazard is
+  // reported at the first instruction that computed a wrong value
   function void check_unit_data(sys_inflight e, int stop);
     sys_entry b = e.entry;
     int shown = 0;
@@ -217,8 +217,8 @@ class sys_seq_model;
       end
   endfunction
 
-  // Registers as every instruction in flight leaves them at its known stop, for the mask and
-  // index reads of a memory instruction dispatched now
+  // Registers as the instructions in flight leave them at their known stops, which are the
+  // mask and indices that a memory instruction dispatched now must read
   function sys_regfile speculative();
     sys_regfile rf = new();
     sys_memory m = new();
@@ -228,7 +228,7 @@ class sys_seq_model;
     return rf;
   endfunction
 
-  // A reset drops every instruction in flight, whatever it had written
+  // Take the bench's state after a reset
   function void resync(sys_regfile rf, sys_memory m);
     regs.copy_from(rf);
     mem.copy_from(m);

@@ -5,7 +5,7 @@ localparam int SYS_REGS = 32;
 class sys_regfile;
   logic [VLEN-1:0] regs[SYS_REGS];
 
-  // Writes of a cycle land together at its end, after every read of the cycle
+  // Writes land at the end of the cycle, after its reads
   bit trace;
   int staged_reg[$];
   logic [VLEN-1:0] staged_data[$];
@@ -20,7 +20,7 @@ class sys_regfile;
     regs = other.regs;
   endfunction
 
-  // Element i of the register group at base, at a width of 2^eew bytes
+  // Element i of a register group
   function logic [63:0] elem(int base, int i, eew_e eew);
     int per = elems_per_group(eew);
     int bits = eew_bits(eew);
@@ -61,8 +61,8 @@ class sys_regfile;
   endfunction
 endclass
 
-// Byte memory by physical address; bytes never written read a pattern of their address, or
-// those of the memory below when this one holds the writes of instructions still in flight
+// Byte memory by physical address. A byte never written reads a pattern of its address, or the
+// byte of the memory below when this one only holds the writes of instructions in flight.
 class sys_memory;
   logic [7:0] bytes[logic [PA_W-1:0]];
   sys_memory below;
