@@ -194,12 +194,31 @@ class sys_data_test extends avc_sys_test;
     end
   endtask
 
+  // Fetch the instructions that a reset lost again, ahead of the ones not yet dispatched, as a
+  // restart from the oldest unretired instruction would. An indexed access then still finds the
+  // index that its vand wrote.
+  function void refetch_lost(avc_env env);
+    avc_instr order[$];
+    foreach (seq.inflight[i]) order.push_back(seq.inflight[i].instr.clone());
+    if (env.scalar.current != null) order.push_back(env.scalar.current);
+    env.scalar.current = null;
+    foreach (env.scalar.stream[i]) order.push_back(env.scalar.stream[i]);
+    env.scalar.stream.delete();
+    foreach (order[i]) env.scalar.push(order[i]);
+    if (seq.inflight.size() > 0)
+      $display("cycle %0d: %0d instructions lost in the reset are fetched again", env.cycle, seq.inflight.size());
+  endfunction
+
   // Restore the program's vl in refetched copies after a trim. The scalar core model trims the
   // vl of the instructions that a trim kills, as a later vsetvl would, but here an index or
   // gather vector must keep covering the elements of the instruction that reads it.
   virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
     if (out.kill_valid === 1'b1 && in.rst_n === 1'b1)
       for (int t = 0; t < NUM_ENTRIES; t++) if (out.kill_mask[t]) beat_kill_cycle[t] = env.cycle;
+    if (out.ans_event_valid === 1'b1 && out.ans_event.kind == ANS_TRAP
+        && out.ans_event.cause inside {CAUSE_LOAD_MISALIGNED, CAUSE_STORE_MISALIGNED})
+      env.sb.fail($sformatf("misaligned trap at element %0d tval %h of tag %0d, but the program aligns every element",
+                            out.ans_event.vstart, out.ans_event.tval, out.ans_event.tag));
     if (out.ans_event_valid === 1'b1 && out.ans_event.kind == ANS_TRIM)
       foreach (env.scalar.stream[i]) begin
         sys_vinstr op = prog.find(env.scalar.stream[i]);
@@ -535,6 +554,7 @@ class sys_stops_test extends sys_data_test;
     for (int p = 0; p < gen.region_pages; p++)
       if (chance(40)) menv.map.set((gen.region >> PAGE_W) + VPN_W'(p), 1'b1, chance(30));
     menv.map.set((gen.region >> PAGE_W) + VPN_W'(gen.region_pages), 1'b1);
+    seq.keep_faulting[(gen.region >> PAGE_W) + VPN_W'(gen.region_pages)] = 1'b1;
   endfunction
 
   // Fault pages again after traps map them. A page changes only while no instruction in flight

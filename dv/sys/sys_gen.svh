@@ -345,6 +345,7 @@ class sys_gen;
       d.base = index.vd;
       d.count = regs_of(index_lmul);
       avoid.push_back(d);
+      note_read(d);
       op.base = region + VA_W'(urange(0, 63) * op.elem_bytes());
     end else begin
       int evl = mode == MEM_MASK ? (op.vl + 7) / 8 : mode == MEM_WHOLE ? op.whole_regs * elems_per_group(op.sew) : op.vl;

@@ -21,6 +21,7 @@ class sys_seq_model;
   // Faulting pages are mapped once the trapped instruction retires, as a handler would. The next
   // page is mapped too, so that a resumed segment cannot fault again at its vstart.
   bit map_on_trap = 1'b1;
+  bit keep_faulting[logic [VPN_W-1:0]];
 
   string last_writer[SYS_REGS];
   int mapped_cycle[logic [VPN_W-1:0]];
@@ -161,8 +162,10 @@ class sys_seq_model;
           end
         if (out.ret.outcome == RET_TRAPPED && e.trapped && map_on_trap) begin
           for (int p = 0; p < 2; p++) begin
-            map.set(e.fault_addr[VA_W-1:PAGE_W] + VPN_W'(p), 1'b0);
-            mapped_cycle[e.fault_addr[VA_W-1:PAGE_W] + VPN_W'(p)] = cycle;
+            logic [VPN_W-1:0] vpn = e.fault_addr[VA_W-1:PAGE_W] + VPN_W'(p);
+            if (keep_faulting.exists(vpn)) continue;
+            map.set(vpn, 1'b0);
+            mapped_cycle[vpn] = cycle;
           end
           pages_mapped++;
         end

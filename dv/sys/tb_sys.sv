@@ -205,6 +205,7 @@ module tb_sys;
     bit vcu_clean;
     bit mau_clean;
     bit sys_trace;
+    bit in_reset;
 
     mtest = new();
     if (!$value$plusargs("TEST=%s", name)) name = "sys_random_mem";
@@ -280,6 +281,7 @@ module tb_sys;
       env.observe(vcu_in, vcu_out);
       if (through_issue) begin
         if (vcu_in.rst_n !== 1'b1) begin
+          if (!in_reset) data.refetch_lost(env);
           data.bench.reset();
           data.seq.resync(data.bench.regs, data.bench.mem);
           if (model_on) stand_in.reset();
@@ -340,6 +342,7 @@ module tb_sys;
       end else begin
         loads.observe(menv, mau_in, mau_out, menv.cycle - 1);
       end
+      in_reset = vcu_in.rst_n !== 1'b1;
       if (done || env.stop || menv.stop) break;
       @(posedge clk);
       #(HALF_PERIOD / 4);
