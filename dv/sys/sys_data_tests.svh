@@ -42,7 +42,9 @@ class sys_data_test extends avc_sys_test;
   int request_delay_max[NUM_FUS];
   int cpl_delay_max[NUM_FUS];
 
-  // Beat port stability
+  // Beat port stability and contents
+  int beats_taken;
+  int beats_wrong;
   bit beat_waiting;
   mau_operand_t waiting_beat;
   int beat_kill_cycle[NUM_ENTRIES];
@@ -284,6 +286,47 @@ class sys_data_test extends avc_sys_test;
     if (line != "") $display("%0d:%s", env.cycle, line);
   endfunction
 
+  // The MAU bench queues the beats that each instruction owes, with the mask and index of program
+  // order, and takes the one in front when the address unit takes the issue block's beat
+  function void check_beat(avc_env env, mau_vcu_follower follower, issue_out_t iout, mau_out_t mout);
+    mau_op owner;
+    if (iout.opnd_valid !== 1'b1 || mout.opnd_ready !== 1'b1) return;
+    beats_taken++;
+    if (follower.beat_op.size() == 0) begin
+      env.sb.fail($sformatf("issue block beat for tag %0d taken, but no instruction owes one", iout.opnd.tag));
+      return;
+    end
+    owner = follower.beat_op[0];
+    if (owner.tag != iout.opnd.tag) begin
+      env.sb.fail($sformatf("issue block beat for tag %0d taken, but the next beat owed is of %s", iout.opnd.tag,
+                            owner.name()));
+    end else if (!owner.killed) begin
+      logic [VLEN-1:0] used = beat_bits(owner, owner.beats_taken);
+      if (((iout.opnd.data ^ follower.beat_data[0]) & used) != '0) begin
+        beats_wrong++;
+        env.sb.fail($sformatf("issue block beat %0d of %s carries %h, program order gives %h in bits %h",
+                              owner.beats_taken, owner.name(), iout.opnd.data, follower.beat_data[0], used));
+      end
+    end
+  endfunction
+
+  // Bits of beat k that the address unit uses: the mask of [vstart, evl), or the indices of that
+  // range in one index group
+  function logic [VLEN-1:0] beat_bits(mau_op op, int k);
+    logic [VLEN-1:0] used = '0;
+    int per = op.index_per_beat();
+    int width = VLEN / per;
+    int g;
+    if (op.masked && k == 0) begin
+      for (int i = op.vstart; i < op.evl; i++) used[i] = 1'b1;
+      return used;
+    end
+    g = op.first_index_beat() + k - int'(op.masked);
+    for (int i = max2(op.vstart, g * per); i < min2(op.evl, (g + 1) * per); i++)
+      for (int b = 0; b < width; b++) used[(i % per) * width + b] = 1'b1;
+    return used;
+  endfunction
+
   // Check the issue block's outputs
   virtual function void system_cycle(avc_env env, mau_in_t min, mau_out_t mout, issue_out_t iout, logic rst_n);
     if (rst_n !== 1'b1) begin
@@ -378,6 +421,7 @@ class sys_data_test extends avc_sys_test;
              bench.load_bytes, bench.store_bytes, bench.store_waits);
     $display("system: steps that leave out a lane %0d, load elements written without data %0d, store bytes without data %0d, unit writes unlike the sequential model %0d",
              poisoned, bench.missing_load_data, bench.missing_store_data, seq.unit_errors);
+    $display("system: operand beats taken %0d, unlike program order %0d", beats_taken, beats_wrong);
     compare(env);
     extra_report(env, menv);
   endfunction

@@ -276,7 +276,10 @@ module tb_sys;
         end
         mau_in.opnd_valid = issue_out.opnd_valid;
         mau_in.opnd = issue_out.opnd;
-        if (vcu_in.rst_n === 1'b1) data.bench.notices(vcu_out);
+        if (vcu_in.rst_n === 1'b1) begin
+          data.check_beat(env, follower, issue_out, mau_out);
+          data.bench.notices(vcu_out);
+        end
       end
       env.observe(vcu_in, vcu_out);
       if (through_issue) begin
@@ -308,12 +311,6 @@ module tb_sys;
             op = data.memory_op(accepted, entry.op);
             follower.dispatched_now(op, vcu_out.disp_tag, accepted.stag);
             data.bench.link(entry, op);
-
-            // The issue block sends the beats, so none are queued in the MAU bench's source
-            while (follower.beat_op.size() > 0 && follower.beat_op[follower.beat_op.size() - 1] == op) begin
-              void'(follower.beat_op.pop_back());
-              void'(follower.beat_data.pop_back());
-            end
           end
         end else if (accepted != null && accepted.is_memory() && sys.through_mau) begin
           op = sys_op(menv, accepted);
@@ -355,7 +352,6 @@ module tb_sys;
         disp_shape = current_op != null ? current_op.issue_shape(env.scalar.current) : '0;
         foreach (data.units[u]) step_ready[u] = data.units[u].step_ready;
         rf_read_data = data.bench.read_port_data();
-        follower.foreign_beat = 1'b1;
         if (model_on) stand_in.drive(model_out);
       end
       #(HALF_PERIOD / 8);
