@@ -412,8 +412,8 @@ class sys_data_test extends avc_sys_test;
       dropped += units[u].steps_dropped;
       poisoned += units[u].poisoned_lanes;
     end
-    $display("system: %0d instructions executed by the sequential model, %0d stopped, %0d resyncs, %0d pages mapped after traps",
-             seq.executed, seq.stopped, seq.resyncs, seq.pages_mapped);
+    $display("system: %0d instructions executed by the sequential model, %0d stopped (%0d at a vstart inside a group), %0d resyncs, %0d pages mapped after traps",
+             seq.executed, seq.stopped, seq.stopped_inside_group, seq.resyncs, seq.pages_mapped);
     $display("system: steps taken %0d, dropped %0d; steps by unit %0d/%0d/%0d/%0d/%0d; register reads for beats %0d",
              taken, dropped, units[0].steps_taken, units[1].steps_taken, units[2].steps_taken, units[3].steps_taken,
              units[4].steps_taken, bench.reads);
@@ -601,10 +601,9 @@ class sys_stops_test extends sys_data_test;
     seq.keep_faulting[(gen.region >> PAGE_W) + VPN_W'(gen.region_pages)] = 1'b1;
   endfunction
 
-  // Fault pages again after traps map them. A page changes only while no instruction in flight
-  // touches it, because the MAU's model takes faults from the page map at dispatch. A page that a
-  // trap mapped stays mapped for a while, so that the resumed copy cannot fault again at its
-  // vstart, which the VCU and the issue block handle differently (known issue sys_trap_at_vstart).
+  // Fault pages again after traps map them, so that a resumed copy can fault again at its
+  // vstart. A page changes only while no instruction in flight touches it, because the MAU's model
+  // takes faults from the page map at dispatch.
   virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
     bit busy[logic [VPN_W-1:0]];
     super.observe(env, in, out);
@@ -614,8 +613,7 @@ class sys_stops_test extends sys_data_test;
     foreach (menv.tlb.owed[i]) busy[menv.tlb.owed[i].vpn] = 1'b1;
     for (int p = 0; p < gen.region_pages; p++) begin
       logic [VPN_W-1:0] vpn = (gen.region >> PAGE_W) + VPN_W'(p);
-      if (busy.exists(vpn) || (seq.mapped_cycle.exists(vpn) && env.cycle - seq.mapped_cycle[vpn] < 500)) continue;
-      if (chance(15)) menv.map.set(vpn, 1'b1, chance(30));
+      if (!busy.exists(vpn) && chance(15)) menv.map.set(vpn, 1'b1, chance(30));
     end
   endfunction
 

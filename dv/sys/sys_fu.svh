@@ -371,17 +371,23 @@ class sys_fu extends avc_fu_model;
     if (!waiting_step || (step_valid === 1'b1 && step === waited)) return;
     e = bench.owner[waited.tag];
     if (e == null || e.kill_cycle == cycle - 1 || e.retire_cycle == cycle - 1 || e.retired || e.dead) return;
-    if (e.stop_cycle == cycle - 1 && int'(waited.elem_lo) >= e.stop) return;
+    if (e.stop_cycle == cycle - 1 && int'(waited.group) * elems_per_group(e.op.step_eew()) >= e.stop) return;
     bench.sb.fail($sformatf("FU %0d: step (%0d, %0d) of %s withdrawn or changed before it was taken", unit,
                             waited.group, waited.field, e.name()));
   endfunction
 
-  // Drop steps of killed or retired instructions, and ungranted ones at or above a stop
+  // First element of a step's group
+  function int group_start(sys_job job);
+    return job.group * elems_per_group(job.entry.op.step_eew());
+  endfunction
+
+  // Drop steps of killed or retired instructions, and ungranted ones whose group starts at or
+  // above a stop
   virtual function void squash(avc_out_t out);
     for (int i = jobs.size() - 1; i >= 0; i--) begin
       sys_job job = jobs[i];
       sys_entry e = job.entry;
-      if (e.dead || (!job.granted && (e.retired || (job.lo >= e.stop && !e.op.single_group())))) begin
+      if (e.dead || (!job.granted && (e.retired || (group_start(job) >= e.stop && !e.op.single_group())))) begin
         jobs.delete(i);
         steps_dropped++;
       end

@@ -211,13 +211,13 @@ class sys_issue_model;
     if (disp_valid === 1'b1) add(disp);
   endfunction
 
-  // Drop steps at or above a stop, with the reports of taken ones
+  // Drop the steps of groups that start at or above a stop, with the reports of taken ones
   function void stop(vcu_tag_t tag, scalar_tag_t stag, int at);
     foreach (slots[i]) begin
       sys_issue_slot s = slots[i];
       int new_end;
       if (s.disp.tag != tag || s.disp.stag != stag) continue;
-      new_end = at <= int'(s.disp.vstart) ? s.first_group : (at + group_elems(s) - 1) / group_elems(s);
+      new_end = max2(s.first_group, (at + group_elems(s) - 1) / group_elems(s));
       if (new_end >= s.end_group) return;
       if (s.disp.dst.kind == DST_STEP)
         for (int g = new_end; g < s.end_group; g++)

@@ -362,9 +362,8 @@ class sys_review_i4_test extends sys_directed_test;
   endfunction
 endclass
 
-// A resumed load whose vstart lies inside a group faults again at vstart. The VCU owes that group,
-// because its first element is below the stop, while the issue block and the FUs drop every step
-// at or above the stop, so no unit ever completes it.
+// A load whose vstart lies inside its only group traps at vstart. The group starts below the stop,
+// so the VCU owes it and the issue block keeps its step, and the load unit writes nothing.
 class sys_trap_at_vstart_test extends sys_directed_test;
   `avc_register_test(sys_trap_at_vstart_test, "sys_trap_at_vstart")
 
@@ -392,7 +391,7 @@ class sys_trap_at_vstart_test extends sys_directed_test;
     seq.map_on_trap = 1'b0;
   endfunction
 
-  // Hold the load unit until the trap, so the issue block drops the only step
+  // Hold the load unit until the trap, so the step must outlive the stop
   virtual task run(avc_env env);
     env.wait_reset_done();
     env.scalar.resume = 1'b0;
@@ -400,6 +399,11 @@ class sys_trap_at_vstart_test extends sys_directed_test;
     feed(env, 0, gen.ops.size());
     env.wait_idle();
   endtask
+
+  virtual function void extra_report(avc_env env, mau_env menv);
+    env.sb.check(seq.stopped_inside_group == 1,
+                 $sformatf("%0d loads retired trapped at a vstart inside a group, expected 1", seq.stopped_inside_group));
+  endfunction
 
   virtual function void observe(avc_env env, avc_in_t in, avc_out_t out);
     super.observe(env, in, out);

@@ -24,11 +24,11 @@ class sys_seq_model;
   bit keep_faulting[logic [VPN_W-1:0]];
 
   string last_writer[SYS_REGS];
-  int mapped_cycle[logic [VPN_W-1:0]];
   int cycle;
   bit trace;
   int executed;
   int stopped;
+  int stopped_inside_group;
   int unit_errors;
   int pages_mapped;
   int resyncs;
@@ -151,6 +151,9 @@ class sys_seq_model;
           default: stop = e.instr.evl;
         endcase
         if (stop < e.instr.evl) stopped++;
+        if (out.ret.outcome inside {RET_TRAPPED, RET_TRIMMED} && stop == e.instr.vstart
+            && stop % elems_per_group(e.instr.eew) != 0)
+          stopped_inside_group++;
         execute(regs, mem, e.op, e.instr, stop);
         executed++;
         check_unit_data(e, stop);
@@ -165,7 +168,6 @@ class sys_seq_model;
             logic [VPN_W-1:0] vpn = e.fault_addr[VA_W-1:PAGE_W] + VPN_W'(p);
             if (keep_faulting.exists(vpn)) continue;
             map.set(vpn, 1'b0);
-            mapped_cycle[vpn] = cycle;
           end
           pages_mapped++;
         end
