@@ -156,6 +156,26 @@ module tb_sys;
     .o_err_status(issue_rtl.err_status)
   );
 
+  // Memory address unit internals for its bench, as the MAU's own top connects them
+  mau_probe_t probe;
+  assign probe.records_full = !mau.free_valid;
+  assign probe.slots_full = &mau.u_xlate.valid_r;
+  assign probe.queue_full = &mau.entry_valid;
+  assign probe.queue_busy = |mau.entry_valid;
+  assign probe.slot_reuse = mau.u_xlate.use_slot && mau.u_xlate.hit;
+  assign probe.slot_reuse_done = mau.u_xlate.done_r[mau.u_xlate.hit_id];
+  assign probe.finish_clean = |mau.u_props.finish_done;
+  assign probe.opnd_inputs = 1'b1;
+  assign probe.alloc = mau.alloc;
+  assign probe.alloc_rec = mau.alloc_rec;
+  assign probe.opnd_rec = mau.opnd_rec;
+  assign probe.idx_req_valid = mau.idx_req_valid;
+  assign probe.idx_req_elem = mau.idx_req_elem;
+  assign probe.walk_end = mau.walk_end;
+  assign probe.walk_end_rec = mau.walk_end_rec;
+  assign probe.rec_kill_now = mau.rec_kill_now;
+  assign probe.rec_stop_now = mau.rec_stop_now;
+
   // Join the two sides: the VCU's notices feed the memory address unit, its reports the VCU
   function automatic void join_ports();
     mau_in.rst_n = vcu_in.rst_n;
@@ -327,6 +347,7 @@ module tb_sys;
             $display("%0d: intake %s", menv.cycle, follower.instr_q[i].name());
             break;
           end
+      menv.probe = probe;
       menv.observe(mau_in, mau_out);
       if (through_issue) begin
         if (vcu_in.rst_n === 1'b1 && mau_out.mem_valid === 1'b1 && mau_in.mem_ready === 1'b1
