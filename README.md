@@ -12,14 +12,22 @@ needed.
 Its companion block, the memory address unit (`avc_mau`), walks the element
 addresses of every vector memory instruction, translates them page by page
 through the TLB, sends the VCU its translation reports and issues the physical
-accesses to the memory port in program order. Both blocks are written in
-SystemVerilog for one 400 MHz clock on ASAP7.
+accesses to the memory port in program order.
 
-The release covers both blocks: the VCU with its interrupt rework, and the
-memory address unit, which has passed the same closure steps as the VCU
-(coverage, formal checks, mutants and layout). What those steps leave open is
-listed under "Known issues".
-The port-level specification of both blocks is `doc/interface.rst`.
+The second companion, the lane issue and chaining scoreboard (`avc_issue`),
+holds every vector instruction from its VCU dispatch until it retires, splits
+it into steps of one element group and sends the steps to the five FUs in
+program order per FU, as soon as the registers they read are written and no
+older instruction still reads or writes the registers they write. It also
+reads the mask and index registers of memory instructions for the MAU. All
+three blocks are written in SystemVerilog for one 400 MHz clock on ASAP7.
+
+The release covers the VCU and the memory address unit, which have passed
+the closure steps (coverage, formal checks, mutants and layout). The lane
+issue block is built, joined to both and tested, and meets 400 MHz in
+synthesis, but its closure (coverage goal, proofs, the remaining mutants and
+layout) is not done yet. What is open is listed under "Known issues". The
+port-level specification of all three blocks is `doc/interface.rst`.
 
 ```
                  dispatch   resolve   flush   settled query   interrupt
@@ -49,14 +57,24 @@ The port-level specification of both blocks is `doc/interface.rst`.
  TLB ---->|                            |                            |
           |                          reports (2 a cycle) -----------|--> VCU translation reports
           +---------------------------------------------------------+
+
+            dispatch     completions     VCU notices      register read
+                |             |               |                 |
+ avc_issue +----v-------------v---------------v-----------------v------+
+           |  intake --> table (16 entries, age order, step positions) |
+           |                |                                          |
+           |  board: W and R of every entry, unions over older ones    |
+           |                |                             |            |
+ FUs (5) <-|  sequencers, one per FU (issue register)     operand reads|--> MAU operand beats
+           +-----------------------------------------------------------+
 ```
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | The RTL, one module a file, listed in `rtl/avc_vcu.f` and `rtl/avc_mau.f` |
-| `dv/` | The VCU's class-based testbench and reference model (`dv/tb`), the MAU's (`dv/mau`), the bench that joins both blocks (`dv/sys`), the unit benches (`dv/unit`), the test list, the coverage exclusions, the mutation table, the QEMU replay and the gate-level reset benches |
+| `rtl/` | The RTL, one module a file, listed in `rtl/avc_vcu.f`, `rtl/avc_mau.f` and `rtl/avc_issue.f` |
+| `dv/` | The VCU's class-based testbench and reference model (`dv/tb`), the MAU's (`dv/mau`), the lane issue block's (`dv/issue`), the bench that joins the three blocks (`dv/sys`), the unit benches (`dv/unit`), the test list, the coverage exclusions, the mutation table, the QEMU replay and the gate-level reset benches |
 | `formal/` | The formal harnesses of both blocks, their properties and the SymbiYosys jobs |
 | `doc/` | `interface.rst` (the port-level specification), `design_review.rst` and `test_plan.rst` |
 | `sw/` | `avc_regs.h`, the CSR numbers, trap causes, encodings and error bits that software sees |
@@ -76,20 +94,21 @@ It runs, in order:
 
 | Target | What it checks |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both blocks at full size, as simulated and as synthesized |
-| `make elab` | The synthesis tool's elaboration check on both blocks, which refuses latches, combinational loops and undriven or multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the three blocks at full size, as simulated and as synthesized |
+| `make elab` | The synthesis tool's elaboration check on the three blocks, which refuses latches, combinational loops and undriven or multiply driven nets |
 | `make replay` | Bare-metal RVV programs under QEMU, replayed into the VCU |
 | `make test` | Every test in `dv/tests.list` under the simulator, each from a random start state of the design |
-| `make coverage` | The same tests in Verilator: RTL line and branch coverage of each block against 90%, and every cover point of the test plan |
+| `make coverage` | The same tests in Verilator: RTL line and branch coverage of the VCU and the MAU against 90% (the lane issue block's figures are printed, its goal is not yet enforced), and every cover point of the test plan |
 | `make formal` | SymbiYosys on the reduced builds: proofs of the VCU (4 entries, 8 elements) and proofs and bounded checks of the MAU (2 records, 2 lookup slots, 4 pieces) |
-| `make mutants` | Every row of `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of `rtl/` under `build/` |
+| `make mutants` | The rows of `dv/mutants/mutants.tsv` marked for CI (`make mutants` alone runs every row), deliberate test bugs applied to a copy of `rtl/` under `build/` |
 
 Select tests with `make test TESTS=tb:random_mix` or `make test
-TESTS='tb_mau:*'`. Outside CI, `make synth` synthesizes both blocks at full
+TESTS='tb_mau:*'`. Outside CI, `make synth` synthesizes the three blocks at full
 size at the slow corner and fails on negative slack or on a flop count behind
 any clock gate that differs from the RTL's own count, `make pnr` takes both
 blocks through layout and sign-off (below, `make pnr-avc_vcu` and `make
-pnr-avc_mau` for one block), and `make model` checks the Murphi models.
+pnr-avc_mau` for one block; the lane issue block has no layout yet), and `make
+model` checks the Murphi models.
 `tools/README.rst` lists the tool that runs each step.
 
 ## Features
@@ -161,8 +180,34 @@ Memory address unit:
 - Sticky error bits for an unknown TLB answer, an unexpected operand beat, an
   inconsistent instruction and a memory-port handshake violation.
 
-Every unit of both blocks is in the RTL and wired into its top level, no input
-of any unit is tied off, and each is tested at the top level.
+Lane issue and chaining scoreboard:
+
+- A dispatch stage that decodes the operand shapes sent by the scalar core
+  into register masks and step parameters: per-step operands at the same, half
+  and double width, whole-group sources, a first-step scalar, the mask, index
+  sources, and a destination per step or written at the end. Segments have nf
+  fields of G = max(EMUL, 1) registers, LMUL runs from 1/8 to 8 and EEW from 8
+  to 64, with vstart above 0 and evl = 0.
+- Sixteen entries by VCU tag in dispatch order, with the step positions of
+  each entry, kills (the staged dispatch included), trap, trim and interrupt
+  stops by the first element of each group, retire records matched by scalar
+  tag, and a dispatch that replaces an entry retiring in the same cycle.
+- W and R of every entry, completion and read updates, and the three hold
+  rules (read after write, write after write, write after read) against every
+  older entry, with chaining at register granularity.
+- One sequencer per FU that sends the oldest entry's next step, with its
+  registers, element range, lane mask and first and last flags, one step a
+  cycle per FU in program order.
+- Mask and index reads for the MAU in program order through a register read
+  port with a fixed one-cycle return, a three-beat buffer and the MAU's
+  operand handshake. The MAU keeps its operand ready low while no record owes
+  a beat, so beats can come before their instruction.
+- Sticky error bits for a completion of a free entry, a completion of a
+  register not owed, a malformed shape (still sequenced), a replacing dispatch
+  without a retire record and a full operand job ring.
+
+Every unit of the three blocks is in the RTL and wired into its top level, no
+input of any unit is tied off, and each is tested at the top level.
 
 `o_disp_ready` of the VCU depends combinationally on the dispatch payload,
 through the lookup of the clocks that the presented instruction needs. The
@@ -196,6 +241,11 @@ Each of these has a directed test of its own, listed with the rest in
 | A store waiting for release with a younger load behind it | `mau_store_release` |
 | Full record, slot and piece queues | `mau_full_queues` |
 | Reset in mid-traffic and an instruction in the first cycle after reset | `mau_reset_midtraffic`, `mau_reset_first_cycle` |
+| The lane issue block review findings I1 to I4, checked on data | `sys_review_i1` to `sys_review_i4` |
+| Beats that reach the MAU before their instruction | `mau_i3_early_beats`, `mau_i3_killed_beat`, `mau_i3_hold_early_beat`, `mau_i3_kill_cycle_ready` |
+| A stop at a vstart inside a group, and a stop of a presented step | `stop_at_vstart`, `stop_presented`, `sys_trap_at_vstart` |
+| A kill of the staged dispatch, and a dispatch into a retiring slot | `kill_staged`, `retire_redispatch` |
+| Reset in mid-traffic and a dispatch in the first cycle after reset, lane issue block | `reset_midtraffic`, `reset_first_cycle`, `sys_reset_traffic` |
 
 ## Measured results
 
@@ -243,21 +293,37 @@ Each of these has a directed test of its own, listed with the rest in
 | Cover points of the test plan | all hit | 105 of 105 | `make coverage` |
 | Formal checks on the reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved, a bounded proof with its depth | 11 of 11 pass. Unbounded (k-induction): access order, kill cutoff, report cutoff and the access pipeline invariants. Bounded from reset: reports once (depth 9), reports complete up to the lowest fault (12), access limits (10), a step every 8 cycles (16), the finish bound for instructions of at most 2 elements and 2 fields (21), and two cover tasks. About 10 minutes, most of it the finish check, and the VCU's six proofs about 1.5 more | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 1 proved equivalent from reset (`m47`), 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +16.7 ps | `make synth` |
-| Area, cells and flops before placement | none | 5,202.5 um2, 33,374 cells, 8,095 flops | `make synth` |
-| Worst setup and hold slack after routing, slow corner (WC) | not negative | +65.5 ps and +34.4 ps | `make pnr-avc_mau` |
-| Worst setup and hold slack after routing, fast corner (BC) | not negative | +274.2 ps and +7.8 ps | `make pnr-avc_mau` |
-| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +90.5 ps at worst (`i_irq_accept` to `o_mem_valid`) | `make pnr-avc_mau` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 43,586 nets | `make pnr-avc_mau` |
-| Cells and area after routing, without fill and tap cells | none | 41,701 cells, 6,001.6 um2 | `make pnr-avc_mau` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +4.9 ps | `make synth` |
+| Area and flops before placement | none | 5,197.1 um2, 7,957 flops | `make synth` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +55.5 ps and +32.3 ps | `make pnr-avc_mau` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +261.5 ps and +11.3 ps | `make pnr-avc_mau` |
+| VCU notices to `o_xlate_valid` and `o_mem_valid`, slow corner | not negative | +68.4 ps at worst | `make pnr-avc_mau` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 43,616 nets | `make pnr-avc_mau` |
+| Cells and area after routing, without fill and tap cells | none | 41,692 cells, 5,954.0 um2 | `make pnr-avc_mau` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-avc_mau` |
 | Synthesized netlist in the simulator | passes | `mau_modes` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-avc_mau` |
 
-### Both blocks joined
+### Lane issue and chaining scoreboard
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Commit-caused stalls of the VCU through the MAU, TLB hits, beside the translation model | none, information only (the VCU's target uses its translation model) | 12.09% through the MAU, 0.47% with the translation model, on the same program | `make test TESTS=tb_sys:sys_commit_stall` |
+| Steps with no holds and every FU ready | one step per FU per cycle, all five FUs at once | 96 steps in 96 cycles on each of the five FUs, all five in 92 of those cycles | `make test TESTS=tb_issue:fig_stream` |
+| Operand beats with no holds and the MAU ready | one beat a cycle | 108 beats in 108 cycles | `make test TESTS=tb_issue:fig_stream` |
+| Dispatch in cycle t of an instruction with no hold to its first step on the port | by t + 3 | t + 3 | `make test TESTS=tb_issue:fig_dispatch` |
+| Completion report in t that clears the last register a step waits for, to that step | by t + 3 | t + 3 | `make test TESTS=tb_issue:fig_completion` |
+| Older reader's step taken in t, to the held writer's step | by t + 3 | t + 2 | `make test TESTS=tb_issue:fig_war` |
+| Kill broadcast in t | nothing of a killed tag from t + 1 | none from t + 1 (9 steps and 2 beats presented in t) | `make test TESTS=tb_issue:fig_kill` |
+| Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
+| RTL line and branch coverage | 90%, not yet enforced | see below | `make coverage` |
+| Mutants killed | every row, at most two waived | 28 rows: 23 killed, 5 survivors not yet killed or proved (known issues) | `make mutants` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +4.8 ps | `make synth` |
+| Area, cells and flops before placement | none | 7,819.4 um2, 62,373 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
+
+### Blocks joined
+
+| Figure | Target | Value | Make target |
+| --- | --- | --- | --- |
+| Commit-caused stalls of the VCU through the MAU, TLB hits, beside the translation model | none, information only (the VCU's target uses its translation model) | 11.91% through the MAU, 0.47% with the translation model, on the same program | `make test TESTS=tb_sys:sys_commit_stall` |
 
 Through the MAU the memory port carries 0.96 accesses a cycle and the walk
 waits on the full piece queue, so translation trails access issue and younger
@@ -283,12 +349,45 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
 - The register header was compared with the packages by reading them (error
   bits, retire outcomes, answer kinds and trap causes). No build step checks
   that they agree.
+- The lane issue block was synthesized only. No layout, equivalence check or
+  gate-level run of it was made, and it has no formal harness.
 - The MAU's `access_within` proof (the evl, stop and release half of
   `access_limits`, unbounded) runs only when named, because it takes about 25
   minutes: `make formal-mau MAU_FORMAL_TASKS=access_within
   MAU_FORMAL_TIMEOUT=2700`. It passed once, outside CI.
 
 ## Known issues
+
+- The lane issue block's closure is not done. `make coverage` prints its line
+  and branch figures but does not hold them to the 90% goal yet, it has no
+  formal proofs, and `make pnr` does not lay it out, so its layout, the
+  equivalence check of a routed netlist and its gate-level runs have not been
+  made. Its timing is known only from synthesis.
+- Five of the lane issue block's mutant rows survive every `tb_issue` test and
+  have no proof yet: `m72` (the reset term of `o_rf_read_valid`), `m78`,
+  `m86`, `m87` and `m98` (the trimming of holes at the young end of the
+  operand job ring, which only a replacing dispatch without a retire record
+  leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
+  mutants` alone reports them as not killed.
+- Timing margins before placement are thin for the two companion blocks: the
+  lane issue block closes at +4.8 ps (a lane-mask path from the table's shape
+  into a sequencer's issue register) and the MAU at +4.9 ps (the report
+  unit's path from `i_ret`), in `make synth`. Earlier runs of both moved by
+  tens of picoseconds with unrelated changes.
+- A malformed shape at the lane issue block (see "Dispatch" in the
+  specification) holds its registers conservatively, and an index range past
+  index group 7 is read modulo 8. The MAU refuses such an instruction, so its
+  beats reach the MAU as unexpected beats and set `MERR_OPERAND` there.
+- In the bench that joins the three blocks, a step's registers and lane mask
+  are checked only through the data they produce. `tb_issue` checks every
+  field directly.
+- The gate-level run of `tb_mau` defines `AVC_GATE_NETLIST`, which leaves the
+  bench's probes of internal signals at zero, so the cover points and the
+  operand ready check of the kill broadcast cycle that need them do not run on
+  a netlist.
+- The MAU's `finish` formal task took 2,227 s in one run on a loaded machine
+  after this release's walk changes, against a time-out of 2,700 s for the
+  MAU's tasks.
 
 - An interrupt request waits while a trap or trim event is outstanding. When
   the trapping load sits behind a long arithmetic instruction, the accept can
