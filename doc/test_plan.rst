@@ -378,11 +378,13 @@ Coverage
 ``make coverage`` builds every bench in Verilator with line and user
 coverage, runs every row of ``dv/tests.list`` on the same seeds as ``make
 test``, merges the data and scores the RTL. Only the files of
-``rtl/avc_vcu.f`` and ``rtl/avc_mau.f`` count, without their packages, so
-testbench code never adds to the figures. The VCU and the MAU are scored
-apart, and the clock-gate wrapper counts with the VCU. The target fails when a
-test fails, when fewer than 90% of the lines or of the branches of either
-block are hit, or when any cover point below is never hit. It prints every
+``rtl/avc_vcu.f``, ``rtl/avc_mau.f`` and ``rtl/avc_issue.f`` count, without
+their packages, so testbench code never adds to the figures. The three blocks
+are scored apart, and the clock-gate wrapper counts with the VCU. The target
+fails when a test fails, when a block has no data, when fewer than 90% of the
+lines or of the branches of the VCU or the MAU are hit, or when any cover
+point below is never hit. The lane issue block's figures are printed but not
+yet held to the goal, because reaching it is part of that block's closure. It prints every
 missed cover point by name. A branch is
 one arm of an ``if`` or of a ``?:``. Lines and branches count once per source
 line, however many instances of the module there are. You can find the sources
@@ -528,6 +530,23 @@ covergroups without those internal events.
    * - Error bits
      - Each of the four sticky error bits as it rises
 
+Lane issue block cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane issue bench samples its covergroups (``dv/issue/issue_coverage.svh``)
+from the ports and from its own instructions. They cover each operand kind
+at each EEW, widening and narrowing kinds at their narrow EEW, register counts,
+masked instructions, vstart above 0 and instructions with no steps (``shape``),
+segment loads and stores for nf of 2 to 8 and each field size (``segment``),
+each notice (``notice``), every FU held on each hold kind it can meet
+(``hold``), each operand use including the mask, index reads and each
+destination kind (``use``), each stop kind crossed with its effect (drops
+every step, keeps steps, keeps a group with nothing to write) (``stop``),
+replacing dispatches with and without a retire record, kills that find a
+waiting step, operand reads held by a write, all five FUs issuing in one
+cycle, ignored notices, stops of the dispatch stage and malformed shapes
+(``event``), and each error bit (``error``).
+
 Mutants
 -------
 
@@ -551,6 +570,14 @@ error or a time-out (30 minutes) fails the row. The method was checked on a
 copy with a deliberate test bug, the reset value of the walk's ``busy_r``
 changed to 1, for which the base case fails on the outputs in the cycle after
 reset.
+
+The lane issue block's 30 rows were drawn with ``mutate.py draw`` across its
+six files before any run. Two rows (``m71``, ``m74``) left the table because
+they do not build. Of the 28 that remain, 23 are killed by a ``tb_issue`` test
+and run in ``make ci``. ``m72``, ``m78``, ``m86``, ``m87`` and ``m98`` survive
+every ``tb_issue`` test and have no proof yet, so they are marked out of CI
+and listed as known issues. ``make ci`` runs the rows marked for CI, and
+``make mutants`` alone runs every row.
 
 The memory address unit's 24 rows were drawn with ``mutate.py draw`` before
 any run: 21 lines across the MAU files and 3 more from the operand unit, which
