@@ -125,12 +125,11 @@ module avc_issue_intake
 
   // Find a malformed shape
   // A range that reaches past group 7 cannot name its groups on the step port, so it is
-  // malformed even when no operand offset shows it. So is an index range of more than eight
-  // registers, of which only the first eight are read.
+  // malformed even when no operand offset shows it. So is an index range that reaches past
+  // index group 7, of which only the first eight groups are read, modulo 8.
   function automatic logic shape_malformed(issue_disp_t disp);
     logic  steps;
     wide_t last;
-    wide_t first_index;
     wide_t last_index;
     wide_t top;
     logic  offset_bad;
@@ -141,12 +140,11 @@ module avc_issue_intake
     offset_bad = top >= wide_t'(GROUP_REGS);
     index_bad = 1'b0;
     for (int s = 0; s < NUM_SRCS; s++) begin
-      first_index = wide_t'(disp.vstart) >> group_shift(disp.src[s].eew);
       last_index = (wide_t'(disp.evl) - wide_t'(1)) >> group_shift(disp.src[s].eew);
       top = top_offset(disp.src[s].kind, disp.src[s].count, disp.nf_m1, last);
       offset_bad |= disp.src[s].kind inside {SRC_STEP, SRC_HALF, SRC_DOUBLE}
           && top >= wide_t'(GROUP_REGS);
-      index_bad |= disp.src[s].kind == SRC_INDEX && last_index - first_index >= wide_t'(GROUP_REGS);
+      index_bad |= disp.src[s].kind == SRC_INDEX && last_index >= wide_t'(GROUP_REGS);
     end
     return steps && (last >= wide_t'(MAX_GROUPS) || offset_bad || index_bad);
   endfunction
