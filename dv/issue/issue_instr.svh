@@ -153,6 +153,7 @@ class issue_instr;
     int runs_past = 0;
     int aligned = 1;
     int index_regs;
+    bit index_past;
     elems = reg_elems(eew);
     steps.delete();
     reads.delete();
@@ -188,16 +189,18 @@ class issue_instr;
             default: ;
           endcase
       end
-    // Index range over more than eight registers
+    // Index range over more than eight registers, or past index group 7
     index_regs = 0;
+    index_past = 0;
     if (vstart < evl)
       for (int s = 0; s < NUM_SRCS; s++)
         if (src[s].kind == SRC_INDEX) begin
           int index_elems = reg_elems(src[s].eew);
           index_regs = (evl - 1) / index_elems - vstart / index_elems + 1;
+          index_past = (evl - 1) / index_elems >= GROUP_REGS;
           break;
         end
-    malformed = !offsets_ok || groups > MAX_GROUPS || index_regs > GROUP_REGS;
+    malformed = !offsets_ok || groups > MAX_GROUPS || index_regs > GROUP_REGS || index_past;
     well_formed = aligned && !runs_past && !malformed;
 
     // A malformed range ends at group 7 and is empty when it starts above it
