@@ -174,8 +174,16 @@ package avc_issue_pkg;
     return (group_end < (VL_W + 1)'(shape.evl)) ? ELEM_W'(group_end - 1) : ELEM_W'(shape.evl - 1);
   endfunction
 
-  // Lanes that hold the bits of elements [lo, hi] at 2^shift bits an element, modulo VLEN
-  function automatic logic [NUM_LANES-1:0] span_lanes(logic [ELEM_W-1:0] lo, logic [ELEM_W-1:0] hi,
+  // Element one past a step's last, min(evl, (g+1)*E)
+  function automatic logic [VL_W-1:0] step_elem_end(issue_shape_t shape, logic [GROUP_W-1:0] group);
+    logic [VL_W:0] group_end;
+    group_end = (VL_W + 1)'(int'(group) + 1) << group_shift(shape.eew);
+    return (group_end < (VL_W + 1)'(shape.evl)) ? VL_W'(group_end) : shape.evl;
+  endfunction
+
+  // Lanes that hold the bits of elements [lo, end) at 2^shift bits an element, modulo VLEN
+  // The span takes the exclusive end, which keeps a decrement and an increment off the path.
+  function automatic logic [NUM_LANES-1:0] span_lanes(logic [ELEM_W-1:0] lo, logic [VL_W-1:0] end_elem,
                                                       logic [2:0] shift);
     logic [ELEM_W+6:0] first_bit;
     logic [ELEM_W+6:0] end_bit;
@@ -185,7 +193,7 @@ package avc_issue_pkg;
     logic [LANE_W-1:0] last_lane;
     logic [NUM_LANES-1:0] lanes;
     first_bit = (ELEM_W + 7)'(lo) << shift;
-    end_bit = (ELEM_W + 7)'(int'(hi) + 1) << shift;
+    end_bit = (ELEM_W + 7)'(end_elem) << shift;
 
     // Count the lanes before the modulo, because a span shorter than VLEN can still wrap into
     // the lane that it starts in.
@@ -243,26 +251,26 @@ package avc_issue_pkg;
   function automatic logic [NUM_LANES-1:0] step_lanes(issue_shape_t shape, logic [GROUP_W-1:0] group,
                                                       logic first);
     logic [ELEM_W-1:0] lo;
-    logic [ELEM_W-1:0] hi;
+    logic [VL_W-1:0] end_elem;
     logic [NUM_LANES-1:0] lanes;
     lo = step_elem_lo(shape, group);
-    hi = step_elem_hi(shape, group);
+    end_elem = step_elem_end(shape, group);
     lanes = '0;
     case (shape.dst.kind)
-      DST_STEP: lanes |= span_lanes(lo, hi, 3'(3 + int'(shape.dst.eew)));
-      DST_MASK: lanes |= span_lanes(lo, hi, 3'd0);
+      DST_STEP: lanes |= span_lanes(lo, end_elem, 3'(3 + int'(shape.dst.eew)));
+      DST_MASK: lanes |= span_lanes(lo, end_elem, 3'd0);
       DST_END:  lanes[0] = 1'b1;
       default:  lanes = lanes;
     endcase
     for (int s = 0; s < NUM_SRCS; s++) begin
       case (shape.src[s].kind)
-        SRC_STEP, SRC_HALF, SRC_DOUBLE: lanes |= span_lanes(lo, hi, 3'(3 + int'(shape.src[s].eew)));
+        SRC_STEP, SRC_HALF, SRC_DOUBLE: lanes |= span_lanes(lo, end_elem, 3'(3 + int'(shape.src[s].eew)));
         SRC_WHOLE: lanes = '1;
         SRC_FIRST: lanes[0] = lanes[0] | first;
         default:   lanes = lanes;
       endcase
     end
-    if (shape.masked) lanes |= span_lanes(lo, hi, 3'd0);
+    if (shape.masked) lanes |= span_lanes(lo, end_elem, 3'd0);
     if (shape.fu == FU_PERM) lanes = '1;
     return lanes;
   endfunction
