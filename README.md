@@ -316,8 +316,8 @@ Each of these has a directed test of its own, listed with the rest in
 | Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
 | RTL line and branch coverage | 90%, not yet enforced | see below | `make coverage` |
 | Mutants killed | every row, at most two waived | 28 rows: 23 killed, 5 survivors not yet killed or proved (known issues) | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +4.8 ps | `make synth` |
-| Area, cells and flops before placement | none | 7,819.4 um2, 62,373 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +8.4 ps | `make synth` |
+| Area, cells and flops before placement | none | 7,881.9 um2, 62,889 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
 
 ### Blocks joined
 
@@ -370,8 +370,8 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
   mutants` alone reports them as not killed.
 - Timing margins before placement are thin for the two companion blocks: the
-  lane issue block closes at +4.8 ps (a lane-mask path from the table's shape
-  into a sequencer's issue register) and the MAU at +4.9 ps (the report
+  lane issue block closes at +8.4 ps (the lane-mask path from a sequencer's
+  head into its issue register) and the MAU at +4.9 ps (the report
   unit's path from `i_ret`), in `make synth`. Earlier runs of both moved by
   tens of picoseconds with unrelated changes.
 - A malformed shape at the lane issue block (see "Dispatch" in the
@@ -385,6 +385,14 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   bench's probes of internal signals at zero, so the cover points and the
   operand ready check of the kill broadcast cycle that need them do not run on
   a netlist.
+- `tb_sys sys_mem_from_zero` seed 3 fails in the coverage build, whose random
+  stream differs from the simulator's, on the MAU bench's check of operand
+  ready in a kill broadcast cycle (added in this release, and run in the
+  joined bench since it connects the MAU's probes). The oldest owing record
+  was killed in that cycle after its walk had ended or it was stopped, so the bench took it to
+  discard its beats and expected ready high, and the MAU held ready low. The
+  specification does not settle whether such a record still needs a buffer.
+  The test is listed as known, and it passes in `make test`.
 - The MAU's `finish` formal task took 2,227 s in one run on a loaded machine
   after this release's walk changes, against a time-out of 2,700 s for the
   MAU's tasks.
