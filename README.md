@@ -253,7 +253,7 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests of both blocks | all pass | 244 of 246, the 2 failures the known MAU figure tests below | `make test` |
+| Tests of the three blocks | all pass | 325 of 328 runs, and the 3 known runs below: the 2 known MAU figure tests fail, and `tb_sys sys_mem_from_zero` seed 3 passes here and fails only in the coverage build | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
@@ -264,7 +264,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Interrupt accept with flushes every cycle, every second and every third cycle | 3 cycles after the start, as specified | 3 cycles | `make test TESTS=tb:irq_flush_storm` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 175 of 8,742 (2.00%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100.0% of 1,195 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
-| Cover points of the test plan | all hit | 112 of 112 (217 of 217 with the MAU's) | `make coverage` |
+| Cover points of the test plan | all hit | 112 of 112 (429 of 429 over the three blocks) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +25.6 ps | `make synth` |
@@ -289,7 +289,7 @@ Each of these has a directed test of its own, listed with the rest in
 | TLB answer to its reports, alternating-page gathers | first two by 2 cycles, then two a cycle | met, no report late | `make test TESTS=tb_mau:mau_m6_gather_latency` |
 | Kill broadcast to the last report or access of the killed tag | by 2 cycles | no report or access in or after the broadcast cycle | `make test TESTS=tb_mau:mau_fig_kill_cutoff` |
 | Finish of an instruction under the conditions of "Finish time" | within its bound | every one of 555 instructions on two seeds, least slack 1 cycle | `make test TESTS=tb_mau:mau_fig_finish` |
-| RTL line and branch coverage | 90% | 99.8% of 947 lines and 97.0% of 266 branches, no exclusions | `make coverage` |
+| RTL line and branch coverage | 90% | 99.8% of 1,014 lines and 97.2% of 286 branches, no exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 105 of 105 | `make coverage` |
 | Formal checks on the reduced build (2 records, 2 lookup slots, 4 pieces, 8 elements) | all proved, a bounded proof with its depth | 11 of 11 pass. Unbounded (k-induction): access order, kill cutoff, report cutoff and the access pipeline invariants. Bounded from reset: reports once (depth 9), reports complete up to the lowest fault (12), access limits (10), a step every 8 cycles (16), the finish bound for instructions of at most 2 elements and 2 fields (21), and two cover tasks. About 10 minutes, most of it the finish check, and the VCU's six proofs about 1.5 more | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 22 rows: 19 killed, 1 proved equivalent from reset (`m47`), 2 waived | `make mutants` |
@@ -314,7 +314,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Older reader's step taken in t, to the held writer's step | by t + 3 | t + 2 | `make test TESTS=tb_issue:fig_war` |
 | Kill broadcast in t | nothing of a killed tag from t + 1 | none from t + 1 (9 steps and 2 beats presented in t) | `make test TESTS=tb_issue:fig_kill` |
 | Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
-| RTL line and branch coverage | 90%, not yet enforced | see below | `make coverage` |
+| RTL line and branch coverage | 90%, not yet enforced | 99.3% of 591 lines and 100.0% of 140 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
 | Mutants killed | every row, at most two waived | 28 rows: 23 killed, 5 survivors not yet killed or proved (known issues) | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +8.4 ps | `make synth` |
 | Area, cells and flops before placement | none | 7,881.9 um2, 62,889 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
