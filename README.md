@@ -335,7 +335,7 @@ block is laid out whole at full size, with its own config
 (`syn/pnr/config.mk`, `syn/pnr/avc_mau.mk`) and SDC. The VCU has 60,135 cells
 after synthesis, past the 40,000 above which the requirements allow a layout
 at reduced sizes, but the whole layout closed, so no reduced layout was made.
-`make pnr-avc_vcu` took about 17 minutes (10.5 of them in layout on four cores, 5 in the gate-level run of `random_mix`) and `make pnr-avc_mau` about 6 minutes, both on a machine shared with other runs.
+`make pnr-avc_vcu` took about 17 minutes (10.5 of them in layout on four cores, 5 in the gate-level run of `random_mix`) and `make pnr-avc_mau` about 19 minutes of layout in its last run, both on a machine shared with other runs.
 
 ## What was not run
 
