@@ -1006,8 +1006,9 @@ meets a request. A flush that kills nothing changes nothing.
    * - T + 1, T + 2
      - Supersedes the request, which is cancelled at the end of that cycle.
        No accept follows, the hold ends with the cycle, and M's event and kill
-       go out as usual. A new request can start once M's event is no longer
-       outstanding.
+       go out as usual. This holds also for a decision whose event a flush in
+       the same cycle suppresses, and then only the flush's kill goes out. A
+       new request can start once M's event is no longer outstanding.
      - Applies as usual and does not cancel or delay the request. If no
        entry has written and the flush removes the head, and with it every
        table entry, the accept is ``idle``.
@@ -1608,8 +1609,8 @@ active when ``masked`` is low or its mask bit is set. Only active elements in
 The address of element vstart is computed once per instruction, before its
 walk, by a pipelined multiply. An instruction with vstart = 0, and every
 indexed instruction, starts from ``base`` at no cost. Any other instruction
-with vstart > 0 reaches its walk 2 cycles later than it would with vstart = 0.
-No divide is used.
+with vstart > 0 waits for the multiply before its walk (see "Timing"). No
+divide is used.
 
 Pieces
 ~~~~~~
@@ -1681,9 +1682,13 @@ reset, and otherwise follows the owing records:
   cycle's broadcast or earlier in the current drain window. Any other beat
   waits until a record owes a beat.
 
-Which records owe a beat is decided on the state at the start of the cycle.
-In the broadcast cycle that kills the oldest owing record, ``o_opnd_ready``
-therefore still follows that record's buffer, and a beat taken then carries a
+Which records owe a beat, and whether the oldest owing record needs a
+buffer, is read from their state at the start of the cycle. A record whose
+walk had ended, or that was stopped, before the cycle needs none, and its beat
+is taken and discarded. A walk end, stop or kill in the cycle changes
+``o_opnd_ready`` only from the next cycle. In the broadcast cycle that kills
+the oldest owing record, ``o_opnd_ready`` therefore still follows that
+record's buffer, and a beat taken then carries a
 killed tag and is dropped silently. This keeps the kill broadcast off the
 path to ``o_opnd_ready``.
 
@@ -1768,8 +1773,10 @@ reports leave, in any element order.
 
 When a piece becomes known, it reports the elements that it completes: those
 whose last byte lies in it, masked-off elements counted by position. An
-element whose bytes begin in an earlier piece is reported only when all its
-pieces are known, so that it is reported once. Its outcome is:
+element whose bytes span several pieces is reported once, by the first of its
+pieces whose page faulted as soon as that piece and the pieces before it are
+known, or otherwise by its last piece once all its pieces are known. Its
+outcome is:
 
 - cleared, when it is masked off or every page of its bytes answered without
   a fault,
@@ -2020,8 +2027,10 @@ Timing
 The first-request figure counts from the transfer of the instruction, or
 from the transfer of the beat that the first element needs (the mask beat,
 then the first index beat) when that beat comes later. For an instruction
-that needs both, the later of the two counts. An instruction with vstart > 0
-that needs the multiply adds 2 cycles.
+that needs both, the later of the two counts. For an instruction with vstart > 0 that needs
+the multiply, the multiply adds 3 cycles for the unit-stride,
+fault-only-first, whole-register and mask modes and 2 cycles for strided
+accesses.
 
 Finish time
 ~~~~~~~~~~~
@@ -2601,8 +2610,8 @@ no operand runs past v31, every register offset above is below 8 before the
 modulo, and the group range below has at most 8 groups. A dispatch that is not
 well-formed is still taken and sequenced, because the VCU has already accepted
 it, and it sets ``IERR_SHAPE``. One that fails the last two conditions is
-malformed. Its group range ends at group 7 at the latest, and it has no steps
-when its first group is above 7. It holds all eight offset registers of its
+malformed. Its group range ends at group 7 at the latest, and it has no steps,
+and holds nothing, when its first group is above 7. It holds all eight offset registers of its
 ``DST_STEP`` destination in W until it is freed, and all eight offset
 registers of each per-step and whole-group source in R until its last step is
 taken, so that a younger instruction can only wait longer behind it. An
@@ -2808,7 +2817,8 @@ Errors
 
 Every error sets a sticky bit in ``o_err_status`` within 3 cycles of the
 input that causes it and fires an assertion, and none of them changes another
-instruction.
+instruction. A dispatch that a kill drops in its dispatch stage sets no error
+bit.
 
 .. list-table::
    :header-rows: 1
@@ -2918,6 +2928,10 @@ Requests that meet
    * - Retire record for an instruction with operand reads left
      - The reads continue, and a later kill of the same tag names the new
        instruction only.
+   * - Retire record and kill broadcast for one tag in one cycle
+     - The record applies first and frees the old instruction, whose operand
+       reads continue. The kill names only the instruction in the dispatch
+       stage.
    * - Completion report for one register from two FUs in one cycle
      - One removes it and the other finds it gone; ``IERR_CPL_REG`` is set.
 
