@@ -82,7 +82,13 @@ Top-level tests
    * - Commit stalls
      - ``commit_stall``
      - Write-grant waits and retire backpressure on a mix whose translations
-       answer within three cycles, printed by the test
+       answer within three cycles, printed by the test. A stall is an FU cycle
+       with a write request up and no grant, or a cycle in which a dispatch is
+       refused because the table is full and its head has completed every
+       group but not retired, and waits before the scalar core's horizon
+       covers the entry are left out. An FU is busy in a cycle in which it
+       has a request up, a group in its pipeline not yet granted, or a granted
+       group whose completion is still to come.
    * - Model counterexamples
      - ``dir_model_stop_grant``, ``dir_model_horizon_pullback``,
        ``dir_model_report_above_fault``, ``dir_model_store_order``,
