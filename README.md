@@ -369,11 +369,6 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   operand job ring, which only a replacing dispatch without a retire record
   leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
   mutants` alone reports them as not killed.
-- Timing margins before placement are thin for the two companion blocks: the
-  lane issue block closes at +8.4 ps (the lane-mask path from a sequencer's
-  head into its issue register) and the MAU at +4.9 ps (the report
-  unit's path from `i_ret`), in `make synth`. Earlier runs of both moved by
-  tens of picoseconds with unrelated changes.
 - A malformed shape at the lane issue block (see "Dispatch" in the
   specification) holds its registers conservatively, and an index range past
   index group 7 is read modulo 8. The MAU refuses such an instruction, so its
@@ -391,8 +386,11 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   joined bench since it connects the MAU's probes). The oldest owing record
   was killed in that cycle after its walk had ended or it was stopped, so the bench took it to
   discard its beats and expected ready high, and the MAU held ready low. The
-  specification does not settle whether such a record still needs a buffer.
-  The test is listed as known, and it passes in `make test`.
+  specification ("Operands") reads that need from the record's state at the
+  start of the cycle, so a walk end or stop in the cycle changes ready only
+  from the next cycle. Whether the bench's check follows that rule in this
+  case has not been examined, so the test stays listed as known, and it passes
+  in `make test`.
 - The MAU's `finish` formal task took 2,227 s in one run on a loaded machine
   after this release's walk changes, against a time-out of 2,700 s for the
   MAU's tasks.
@@ -418,12 +416,15 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   requests were raised behind an unresolved oldest entry and the slowest
   accept came 42 cycles after the rise, 3 cycles after the resolution. The
   test counted from the rise until its coverage-build run showed this.
-- Timing margins beyond the clock uncertainty are thin: +25.6 ps before
-  placement and +21.9 ps at the slow corner after routing for the VCU (before
-  placement on the path from `i_disp` to `o_disp_ready`), and +16.7 ps before
-  placement for the MAU (the intake's start address sum). Unrelated one-line
-  changes have moved pre-placement slack by up to 60 ps in the VCU and 130 ps
-  in the MAU. The MAU's fast-corner hold slack after routing is +7.8 ps.
+- Timing margins beyond the clock uncertainty are thin. Before placement
+  (`make synth`) the VCU closes at +25.6 ps (the path from `i_disp` to
+  `o_disp_ready`), the MAU at +4.9 ps (the report unit's path from `i_ret`)
+  and the lane issue block at +8.4 ps (the lane-mask path from a sequencer's
+  head into its issue register). After routing the VCU's slow-corner setup
+  slack is +21.9 ps (`make pnr-avc_vcu`) and the MAU's fast-corner hold slack
+  is +11.3 ps (`make pnr-avc_mau`). Unrelated one-line changes have moved
+  pre-placement slack by up to 60 ps in the VCU and 130 ps in the MAU, and by
+  tens of picoseconds in the lane issue block.
 - The MAU sends the first TLB request of a masked or indexed instruction
   whose beats come in the cycle after it 4 to 6 cycles after the instruction,
   against 3. The indexed walk spends one cycle more than the other modes on
