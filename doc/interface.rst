@@ -1072,8 +1072,13 @@ decision in T0 + 1 or T0 + 2 supersedes the request.
        cycles after the cycle in which it is killed
 
 When the oldest entry is resolved and is neither a reduction nor a memory
-access, the accept comes 3 cycles after the rise, within the 12 cycles that
-the requirements set. The scalar core's commit point reaches a vector
+access, and no trap or trim event and no stopped entry is outstanding, the
+accept comes 3 cycles after the rise, within the 12 cycles that the
+requirements set. While an event or a stopped entry is outstanding, the
+request waits for that entry (the last row of the table), even behind such
+arithmetic. A stopped entry retires only after every older entry has
+completed, so such an accept can come more than 12 cycles after the rise. The
+scalar core's commit point reaches a vector
 instruction only once the instruction is resolved, so the 12 cycles are counted
 from the rise or from the first cycle in which the oldest entry is resolved,
 whichever is later. A request raised while the oldest entry is unresolved is

@@ -139,8 +139,9 @@ VCU:
   cancel a request. The block itself guarantees that the oldest instruction
   retires, writes or releases between two accepts, so a scalar core may raise
   its request again as early as the level rules allow. Behind a resolved
-  instruction that is not a memory access the accept comes 3 cycles after the
-  request, whatever flushes arrive.
+  instruction that is not a memory access, with no trap, trim or stopped
+  entry outstanding, the accept comes 3 cycles after the request, whatever
+  flushes arrive.
 - Accrued flags per group, the settled query, and in-order retirement at one a
   cycle with the complete, trapped, trimmed and interrupted outcomes. A slot
   retiring in a cycle counts as free for dispatch in that cycle.
