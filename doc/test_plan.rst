@@ -141,9 +141,11 @@ Top-level tests
        resolved arithmetic that is neither a reduction nor a memory access,
        printed by the test, which fails above 12. A request raised while the
        oldest entry is unresolved is counted from the first cycle in which it
-       is resolved. As information, the test also prints the cycles from the
-       rise to the last retire record that the scalar core waits for before
-       it takes the interrupt
+       is resolved. Requests raised while the entry stopped by the accept
+       before is outstanding are held to the same 12 cycles, and the test
+       prints how many there were and the slowest of them. As information,
+       the test also prints the cycles from the rise to the last retire
+       record that the scalar core waits for before it takes the interrupt
 
 The translation tracker has a bench of its own, ``tb_xlate_track``, with its
 own model of the element bitmaps, the frontier and the fault record.

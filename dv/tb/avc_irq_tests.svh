@@ -1348,8 +1348,8 @@ class avc_irq_latency_test extends avc_test;
     int accepts = 0;
     int plain = 0;
     int worst = -1;
-    int blocked_worst = -1;
-    int blocked = 0;
+    int stopped_worst = -1;
+    int stopped = 0;
     int unresolved_worst = -1;
     int unresolved = 0;
     int take;
@@ -1361,11 +1361,10 @@ class avc_irq_latency_test extends avc_test;
       if (!r.plain) continue;
       plain++;
 
-      // A level raised while the previous point still finishes waits for it by rule, so it is shown apart
+      // Sort by what the request waited for
       if (r.waited_stopped > 0) begin
-        blocked++;
-        blocked_worst = max2(blocked_worst, r.latency);
-        continue;
+        stopped++;
+        stopped_worst = max2(stopped_worst, worst_of(r));
       end
       if (r.behind > r.rise) begin
         unresolved++;
@@ -1373,12 +1372,12 @@ class avc_irq_latency_test extends avc_test;
       end
       if (slowest == null || worst_of(r) > worst_of(slowest)) slowest = r;
     end
-    $display("figure: interrupt accept behind resolved plain arithmetic: max %0d cycles from the rise of i_irq_pending over %0d accepts, requirement %0d",
-             worst_of(slowest), plain - blocked, REQUIREMENT);
+    $display("figure: interrupt accept behind resolved plain arithmetic: max %0d cycles from the rise of i_irq_pending or the oldest entry's resolution, whichever is later, over %0d accepts, requirement %0d",
+             worst_of(slowest), plain, REQUIREMENT);
+    $display("figure: %0d of these accepts were raised while the entry stopped by the accept before was outstanding, and took at most %0d cycles",
+             stopped, stopped_worst);
     $display("figure: %0d of these accepts were raised while the oldest entry was unresolved and are counted from its resolution; from the rise they took at most %0d cycles",
              unresolved, unresolved_worst);
-    $display("figure: %0d more accepts were raised while the entry stopped by the accept before still owed groups, and took at most %0d cycles",
-             blocked, blocked_worst);
     if (slowest != null)
       $display("interrupts: slowest request %s, %s, counted from %0d", slowest.describe(),
                slowest.wait_text(), slowest.behind);
