@@ -147,6 +147,8 @@ module avc_irq_ctrl
   // Progress and the accept payload
   logic retired_r;
   logic head_wrote_r;
+  index_t wrote_index_r;
+  logic head_marked;
   logic head_wrote;
   logic table_empty;
   logic head_plain;
@@ -173,11 +175,15 @@ module avc_irq_ctrl
   // head must write first. A write by a younger entry does not count, because
   // back-to-back requests would then block the head's store release for good.
   // An empty table may start only when nothing is dispatched into it, because
-  // that instruction would be the head that the accept kills.
+  // that instruction would be the head that the accept kills. The write mark
+  // keeps the head index it was set for and reads as clear once the head has
+  // moved, because a decided head can move into the reserved slot without
+  // retiring.
   assign head_plain = i_valid[head_index] && i_resolved[head_index] &&
       (i_entry[head_index].op_class != FU_LOAD) && (i_entry[head_index].op_class != FU_STORE);
   assign force_head = !retired_r && head_plain;
-  assign head_wrote = (head_wrote_r || i_wrote[head_index]) && i_resolved[head_index];
+  assign head_marked = head_wrote_r && (wrote_index_r == head_index);
+  assign head_wrote = (head_marked || i_wrote[head_index]) && i_resolved[head_index];
   assign progress = retired_r || head_wrote || head_plain;
 
   // A trap or trim decided in the start cycle stops the start, and one in a
@@ -207,6 +213,7 @@ module avc_irq_ctrl
       accept_r  <= 1'b0;
       retired_r <= 1'b1;
       head_wrote_r <= 1'b0;
+      wrote_index_r <= '0;
     end else begin
       phase_r <= phase_nxt;
       armed_r <= armed_nxt;
@@ -214,7 +221,8 @@ module avc_irq_ctrl
       accept_r <= phase_nxt == PHASE_ACCEPT;
       retired_r <= !(accept_r && !accept_payload_r.idle) && (retired_r || i_retire);
       head_wrote_r <= !(accept_r && !accept_payload_r.idle) && i_valid[head_index] &&
-          (head_wrote_r || i_wrote[head_index]);
+          (head_marked || i_wrote[head_index]);
+      wrote_index_r <= head_index;
     end
   end
 
@@ -415,8 +423,8 @@ module avc_irq_ctrl
 
   // Count the flops clocked in this cycle
 `ifndef SYNTHESIS
-  // Phase, armed, hold, accept, the retirement flag and the head write flag
-  localparam int UNGATED_FLOPS = 7;
+  // Phase, armed, hold, accept, the retirement flag, the head write flag and its index
+  localparam int UNGATED_FLOPS = 7 + ENTRY_BITS;
 
   int unsigned total_flops;
   int unsigned enabled_flops;
@@ -506,7 +514,7 @@ module avc_irq_ctrl
   // A head write flag without a retirement means the head has written
   a_head_wrote :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_wrote_r && i_valid[head_index] && !retired_r |-> written[head_index]);
+      head_marked && i_valid[head_index] && !retired_r |-> written[head_index]);
 
   a_stop_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stop_hit & ~stop_inside) == '0);
