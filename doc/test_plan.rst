@@ -125,6 +125,16 @@ Top-level tests
        cycle around a request, and one flush in the start or a hold cycle
        that removes every unresolved entry, with the accept checked against
        3 cycles after the start
+   * - Head after the reserved slot
+     - ``irq_reserved_head``, ``irq_reserved_head_late``
+     - A store that has released elements 0 and 1 after an accept killed
+       the unwritten head before it, then traps at element 2 while a
+       granted group is still owed, with an ALU instruction dispatched in
+       the cycle of the trap event, or one cycle later, that becomes the
+       head while the store holds the reserved slot. The store retires
+       trapped once that group completes, and the next accept kills the
+       unwritten ALU instruction. The test fails when the dispatch misses
+       the event cycle or the store owes nothing by then
    * - Interrupt progress
      - ``irq_back_to_back``
      - The level raised again one cycle after every accept, or low in the

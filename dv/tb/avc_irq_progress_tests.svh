@@ -635,3 +635,200 @@ class avc_irq_flush_storm_test extends avc_irq_base;
     super.final_check(env);
   endfunction
 endclass
+
+// A store that traps while it owes a granted group moves into the reserved slot as the next instruction,
+// dispatched in the event cycle or one cycle later, takes the head, and the next accept kills that head
+class avc_irq_reserved_head_test extends avc_irq_base;
+  `avc_register_test(avc_irq_reserved_head_test, "irq_reserved_head")
+
+  // Cycles of each input, counted from the first cycle after reset
+  localparam int MAC_AT = 3;
+  localparam int RISE_AT = 8;
+  localparam int STORE_AT = 12;
+  localparam int STORE_DISP_AT = 16;
+  localparam int RESOLVE_AT = 17;
+  localparam int HINT_AT = 20;
+  localparam int FAULT_AT = 24;
+  localparam int GROUP1_AFTER = 50;
+  localparam int GROUP1_WAIT = 40;
+  localparam logic [TVAL_W-1:0] FAULT_TVAL = 64'h0000_0040_0000_0010;
+
+  bit late_only;
+  int latency = -1;
+  int hint_cycle = -1;
+  wake_t hint;
+  int rounds;
+
+  virtual function void configure(avc_env env);
+    super.configure(env);
+    env.scalar.resolve_auto = 1'b0;
+    env.knobs.wake_lead = -1;
+    env.knobs.ce_delay_max = 0;
+    env.knobs.fu_cpl_delay_max = 0;
+  endfunction
+
+  // Hint the ALU clock once, because the scalar model sends no hints here
+  virtual function void drive(avc_env env, ref avc_in_t in);
+    if (env.cycle != hint_cycle) return;
+    in.wake_valid = 1'b1;
+    in.wake = hint;
+  endfunction
+
+  // Wait for a cycle of the round, which the stimulus must not have missed
+  task wait_until(avc_env env, int cycle, string what);
+    expect_true(env, env.cycle <= cycle,
+                $sformatf("%s: testbench late for cycle %0d, now in %0d", what, cycle, env.cycle));
+    while (env.cycle < cycle) env.wait_cycles(1);
+  endtask
+
+  // Run one round from reset, with the ALU dispatched alu_after cycles after the store's event
+  task round(avc_env env, int alu_after);
+    avc_instr mac = avc_instr::arith(FU_MAC, EEW_8, 4);
+    avc_instr store = avc_instr::mem(FU_STORE, MEM_UNIT, EEW_64, 8);
+    avc_instr alu = avc_instr::arith(FU_ALU, EEW_8, 4);
+    avc_dir_record record;
+    avc_trap_entry entry;
+    avc_irq_rec first;
+    avc_irq_rec second;
+    int base;
+    int first_rise;
+    int second_rise;
+    int report;
+    int event_at;
+    string what = alu_after == 0 ? "ALU dispatched in the store's event cycle" :
+        $sformatf("ALU dispatched %0d cycle after the store's event", alu_after);
+
+    // Start from reset with every clock request low
+    env.wait_idle();
+    env.wait_cycles(40);
+    env.assert_reset(3);
+    env.wait_cycles(1);
+    while (env.reset_left > 0) env.wait_cycles(1);
+    base = env.cycle;
+    $display("cycle %0d: %s, first cycle after reset", env.cycle, what);
+
+    mac.hold_requests = 1'b1;
+    store.xlate_manual = 1'b1;
+    store.req_order = '{1, 0};
+    store.cpl_wait = GROUP1_WAIT;
+    alu.hold_requests = 1'b1;
+    hint.op_class = FU_ALU;
+    hint.lanes = avc_power_model::lanes_of(alu.payload());
+    hint_cycle = base + HINT_AT;
+
+    // Kill the unwritten MAC at the head with the first accept
+    wait_until(env, base + MAC_AT, what);
+    void'(send(env, mac));
+    wait_until(env, base + RISE_AT, what);
+    first_rise = raise(env);
+
+    // Present the store in the drain window, so that its clocks run when the window ends
+    wait_until(env, base + STORE_AT, what);
+    record = send(env, store);
+    wait_accept(env, what, 20, first);
+
+    // Resolve the store and clear elements 0 and 1 as group 1 is granted, which the FU then holds
+    wait_until(env, base + RESOLVE_AT, what);
+    $display("cycle %0d: %s, horizon and clear of elements 0 and 1", env.cycle, what);
+    env.scalar.resolve_to(store.stag);
+    env.lsu.inject(store, avc_instr::xlate_range(0, 1));
+
+    // Complete group 0 in the cycle after its grant
+    wait_until(env, base + RESOLVE_AT + 1, what);
+    store.cpl_wait = 0;
+
+    // Report the fault at element 2
+    wait_until(env, base + FAULT_AT, what);
+    $display("cycle %0d: %s, fault report at element 2", env.cycle, what);
+    env.lsu.inject(store, avc_instr::xlate_fault(2, CAUSE_STORE_ACCESS, FAULT_TVAL));
+    report = env.cycle;
+
+    // Take the event cycle from the earlier round, because the dispatch is driven before the event can be seen
+    if (alu_after == 0) begin
+      event_at = report + latency;
+      wait_until(env, event_at, what);
+    end else begin
+      for (int i = 0; i < 10 && store.event_cycle < 0; i++) env.wait_cycles(1);
+      event_at = store.event_cycle;
+      latency = event_at - report;
+      wait_until(env, event_at + alu_after, what);
+    end
+    $display("cycle %0d: %s, ALU presented", env.cycle, what);
+    void'(send(env, alu));
+
+    // Raise the level again while the store holds the reserved slot
+    wait_until(env, event_at + 2, what);
+    entry = env.model.entry_of(int'(store.tag));
+    if (entry != null && entry.instr != store) entry = null;
+    second_rise = raise(env);
+    $display("cycle %0d: %s, level raised behind the reserved store", env.cycle, what);
+    wait_accept(env, what, 200, second);
+    env.wait_idle();
+    rounds++;
+
+    figures.push_back($sformatf({"%s: from the first cycle after reset, MAC dispatched in %0d, head accept in %0d, ",
+                                 "store dispatched in %0d with tag %0d, group 1 granted in %0d, group 0 granted in %0d ",
+                                 "and completed in %0d, released to 2 in %0d, fault report in %0d, event in %0d, ALU ",
+                                 "dispatched in %0d with tag %0d, group 1 completed in %0d, store record in %0d, ",
+                                 "second accept in %0d"},
+                                what, mac.disp_cycle - base, first != null ? first.accept - base : -1,
+                                store.disp_cycle - base, store.tag, record.grant[1] - base, record.grant[0] - base,
+                                record.cpl[0] - base, release_cycle(store, 2) - base, report - base,
+                                store.event_cycle - base, alu.disp_cycle - base, alu.tag, record.cpl[1] - base,
+                                store.ret_cycle - base, second != null ? second.accept - base : -1));
+
+    // Check the first accept, whose point is the unwritten MAC
+    expect_accept(env, first, IRQ_HEAD, mac, 0, first_rise, 3, {what, ", first accept"});
+    expect_squashed(env, mac, first != null ? first.accept : -1, what);
+
+    // Check that the store wrote after that accept and still owes group 1 when the ALU takes the head
+    expect_true(env, store.disp_cycle == base + STORE_DISP_AT && record.grant[1] == base + RESOLVE_AT &&
+                record.grant[0] == base + RESOLVE_AT + 1 && record.cpl[0] == base + RESOLVE_AT + 2 &&
+                record.cpl[1] > base + GROUP1_AFTER,
+                $sformatf("%s: scenario missed, store dispatched in %0d, groups 1 and 0 granted in %0d and %0d, completed in %0d and %0d, first cycle after reset %0d",
+                          what, store.disp_cycle, record.grant[1], record.grant[0], record.cpl[1], record.cpl[0], base));
+    expect_true(env, release_cycle(store, 2) < store.event_cycle && max_release(store) == 2,
+                $sformatf("%s: scenario missed, store released to 2 in %0d, highest limit %0d, event in %0d", what,
+                          release_cycle(store, 2), max_release(store), store.event_cycle));
+    expect_true(env, store.event_cycle >= 0 && alu.dispatched && alu.disp_cycle == store.event_cycle + alu_after,
+                $sformatf("%s: scenario missed, ALU dispatched in %0d, store event in %0d", what, alu.disp_cycle,
+                          store.event_cycle));
+    expect_true(env, entry != null && entry.reserved_cycle == store.event_cycle + 1 &&
+                record.cpl[1] > alu.disp_cycle,
+                $sformatf("%s: scenario missed, store in the reserved slot from %s, group 1 completed in %0d, ALU dispatched in %0d",
+                          what, entry == null ? "never" : $sformatf("%0d", entry.reserved_cycle), record.cpl[1],
+                          alu.disp_cycle));
+
+    // Check the trap, the record after the owed group and the accept that kills the new head
+    expect_event(env, store, ANS_TRAP, 2, 8, CAUSE_STORE_ACCESS, FAULT_TVAL, what);
+    void'(expect_latency(env, store, report, what));
+    expect_record(env, store, RET_TRAPPED, 2, 8, what);
+    expect_true(env, store.ret_cycle > record.cpl[1],
+                $sformatf("%s: store record in %0d, group 1 completed in %0d", what, store.ret_cycle, record.cpl[1]));
+    expect_accept(env, second, IRQ_HEAD, alu, 0, second_rise, store.ret_cycle + 3 - second_rise,
+                  {what, ", second accept"});
+    expect_squashed(env, alu, second != null ? second.accept : -1, what);
+    expect_true(env, grant_total(alu) == 0, $sformatf("%s: ALU granted", what));
+    expect_no_errors(env, what);
+  endtask
+
+  virtual task run(avc_env env);
+    env.wait_reset_done();
+    round(env, 1);
+    if (!late_only) round(env, 0);
+    env.wait_idle();
+  endtask
+
+  virtual function void final_check(avc_env env);
+    expect_true(env, rounds == (late_only ? 1 : 2), $sformatf("%0d rounds ran", rounds));
+    super.final_check(env);
+  endfunction
+endclass
+
+// The round with the ALU dispatched one cycle after the event, alone
+class avc_irq_reserved_head_late_test extends avc_irq_reserved_head_test;
+  `avc_register_test(avc_irq_reserved_head_late_test, "irq_reserved_head_late")
+  function new();
+    late_only = 1'b1;
+  endfunction
+endclass
