@@ -260,7 +260,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
 | Trap and trim answer with interrupt requests and flushes in every cycle around the settling report | at most 4 cycles | 4 cycles | `make test TESTS=tb:irq_trap_latency` |
 | Table empty and accepting dispatch after a trap at the head of a full table | at most 16 cycles | 4 cycles | `make test TESTS=tb:trap_full_table` |
-| Interrupt accept behind resolved arithmetic that is neither a reduction nor a memory access, counted from the rise or from the oldest entry's resolution, whichever is later | within 12 cycles | 3 cycles at most over 544 accepts on seed 1 and over 846 accepts on seed 2. A request raised while the oldest entry was still unresolved is counted from its resolution (8 requests on seed 1, which took up to 11 cycles from the rise, and 3 on seed 2, up to 4). Requests raised while the entry stopped by the accept before still owed groups are counted apart: at most 10 cycles on seed 1 and 21 cycles on seed 2 | `make test TESTS=tb:irq_latency` |
+| Interrupt accept behind resolved arithmetic that is neither a reduction nor a memory access, counted from the rise or from the oldest entry's resolution, whichever is later | within 12 cycles | missed: 21 cycles at most over 866 accepts on seed 2, and 10 over 550 accepts on seed 1. Every accept over 3 cycles came for a request raised while the entry stopped by the accept before was outstanding (6 requests on seed 1, 20 on seed 2). The coverage build's runs of the same seeds gave 24 and 15 cycles (`make coverage`). A request raised while the oldest entry was still unresolved is counted from its resolution (8 requests on seed 1, which took up to 11 cycles from the rise, and 3 on seed 2, up to 4) | `make test TESTS=tb:irq_latency` |
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 30 at most and 9.9 on average over 550 accepts on seed 1, 33 at most and 10.5 on average over 866 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
 | Interrupt accept with flushes every cycle, every second and every third cycle | 3 cycles after the start, as specified | 3 cycles | `make test TESTS=tb:irq_flush_storm` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 175 of 8,742 (2.00%) | `make test TESTS=tb:power_idle` |
@@ -415,8 +415,15 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   accept that killed an unwritten head, the scalar core's own resolution time
   then decides the latency: in the coverage build's `irq_latency` seed 1, 639
   requests were raised behind an unresolved oldest entry and the slowest
-  accept came 42 cycles after the rise, 3 cycles after the resolution. The
-  test counted from the rise until its coverage-build run showed this.
+  accept came 42 cycles after the rise, 3 cycles after the resolution.
+- A request raised while the entry stopped by the accept before is still
+  outstanding waits for that entry to retire (start condition 3 of "Start
+  rule"), and the entry retires only after every older entry has completed.
+  Behind resolved arithmetic the accept then misses the 12 cycles of the
+  requirements: 21 cycles at worst under the simulator (`irq_latency` seed 2)
+  and 24 in the coverage build (seed 1). Both seeds are listed as known in
+  `dv/tests.list`. Meeting the figure would need a second accept that moves a
+  point already given to the scalar core, which the block does not do.
 - Timing margins beyond the clock uncertainty are thin. Before placement
   (`make synth`) the VCU closes at +25.6 ps (the path from `i_disp` to
   `o_disp_ready`), the MAU at +4.9 ps (the report unit's path from `i_ret`)
