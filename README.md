@@ -263,17 +263,17 @@ Each of these has a directed test of its own, listed with the rest in
 | Interrupt accept behind resolved arithmetic that is neither a reduction nor a memory access, counted from the rise or from the oldest entry's resolution, whichever is later | within 12 cycles | missed: 21 cycles at most over 866 accepts on seed 2, and 10 over 550 accepts on seed 1. Every accept over 3 cycles came for a request raised while the entry stopped by the accept before was outstanding (6 requests on seed 1, 20 on seed 2). The coverage build's runs of the same seeds gave 24 and 15 cycles (`make coverage`). A request raised while the oldest entry was still unresolved is counted from its resolution (8 requests on seed 1, which took up to 11 cycles from the rise, and 3 on seed 2, up to 4) | `make test TESTS=tb:irq_latency` |
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 30 at most and 9.9 on average over 550 accepts on seed 1, 33 at most and 10.5 on average over 866 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
 | Interrupt accept with flushes every cycle, every second and every third cycle | 3 cycles after the start, as specified | 3 cycles | `make test TESTS=tb:irq_flush_storm` |
-| Flops enabled after 32 idle cycles, every request low | at most 5% | 175 of 8,742 (2.00%) | `make test TESTS=tb:power_idle` |
+| Flops enabled after 32 idle cycles, every request low | at most 5% | 179 of 8,746 (2.05%) | `make test TESTS=tb:power_idle` |
 | RTL line and branch coverage over every test | 90% | 100.0% of 1,195 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 (429 of 429 over the three blocks) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +25.6 ps | `make synth` |
-| Area and flops before placement | none | 8,093.5 um2, 8,742 flops | `make synth` |
-| Worst setup and hold slack after routing, slow corner (WC) | not negative | +21.9 ps and +70.7 ps | `make pnr-avc_vcu` |
-| Worst setup and hold slack after routing, fast corner (BC) | not negative | +253.9 ps and +27.1 ps | `make pnr-avc_vcu` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 72,788 nets | `make pnr-avc_vcu` |
-| Cells and area after routing, without fill and tap cells | none | 72,311 cells, 9,216.0 um2 | `make pnr-avc_vcu` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +50.0 ps | `make synth` |
+| Area and flops before placement | none | 8,093.5 um2, 8,746 flops | `make synth` |
+| Worst setup and hold slack after routing, slow corner (WC) | not negative | +21.1 ps and +72.0 ps | `make pnr-avc_vcu` |
+| Worst setup and hold slack after routing, fast corner (BC) | not negative | +246.0 ps and +26.9 ps | `make pnr-avc_vcu` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 72,404 nets | `make pnr-avc_vcu` |
+| Cells and area after routing, without fill and tap cells | none | 71,932 cells, 9,169.4 um2 | `make pnr-avc_vcu` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-avc_vcu` |
 | Synthesized netlist in the simulator | passes | `random_mix` seed 1 passes, and every control output is known after reset from unknown state, on the synthesized and the routed netlist | `make pnr-avc_vcu` |
 
@@ -333,10 +333,10 @@ arithmetic waits on older memory entries that are still translating.
 Every slack above is taken after the clock uncertainty of both SDCs, 50 ps for
 setup and 10 ps for hold, in synthesis and in every stage of the layout. Each
 block is laid out whole at full size, with its own config
-(`syn/pnr/config.mk`, `syn/pnr/avc_mau.mk`) and SDC. The VCU has 60,135 cells
+(`syn/pnr/config.mk`, `syn/pnr/avc_mau.mk`) and SDC. The VCU has 60,283 cells
 after synthesis, past the 40,000 above which the requirements allow a layout
 at reduced sizes, but the whole layout closed, so no reduced layout was made.
-`make pnr-avc_vcu` took about 17 minutes (10.5 of them in layout on four cores, 5 in the gate-level run of `random_mix`) and `make pnr-avc_mau` about 19 minutes of layout in its last run, both on a machine shared with other runs.
+`make pnr-avc_vcu` took about 12 minutes in its last run (about 5 of them in layout on three cores, 6 in the gate-level runs) and `make pnr-avc_mau` about 19 minutes of layout in its last run, both on a machine shared with other runs.
 
 ## What was not run
 
@@ -425,11 +425,11 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   `dv/tests.list`. Meeting the figure would need a second accept that moves a
   point already given to the scalar core, which the block does not do.
 - Timing margins beyond the clock uncertainty are thin. Before placement
-  (`make synth`) the VCU closes at +25.6 ps (the path from `i_disp` to
+  (`make synth`) the VCU closes at +50.0 ps (the path from `i_disp` to
   `o_disp_ready`), the MAU at +4.9 ps (the report unit's path from `i_ret`)
   and the lane issue block at +8.4 ps (the lane-mask path from a sequencer's
   head into its issue register). After routing the VCU's slow-corner setup
-  slack is +21.9 ps (`make pnr-avc_vcu`) and the MAU's fast-corner hold slack
+  slack is +21.1 ps (`make pnr-avc_vcu`) and the MAU's fast-corner hold slack
   is +11.3 ps (`make pnr-avc_mau`). Unrelated one-line changes have moved
   pre-placement slack by up to 60 ps in the VCU and 130 ps in the MAU, and by
   tens of picoseconds in the lane issue block.
