@@ -172,14 +172,18 @@ module avc_issue_operand
 
   // Find a mask read whose register the job reads again as an index register
   // Only the later read is reported to the board, so v0 stays in the entry's operand reads
-  // until its last read.
+  // until its last read. The index range of a malformed shape can wrap past index group 7, so
+  // the offset of v0 is compared by its distance from the first index group, modulo 8.
   vreg_t mask_offset;
-  logic  mask_again;
+  logic [GROUP_W-1:0] mask_distance;
+  logic [GROUP_W-1:0] index_span;
+  logic mask_again;
 
   assign mask_offset = '0 - head_job.index_base;
+  assign mask_distance = GROUP_W'(mask_offset) - head_job.index_first;
+  assign index_span = head_job.index_last - head_job.index_first;
   assign mask_again = read_mask && head_job.indexed && mask_offset < vreg_t'(GROUP_REGS)
-      && GROUP_W'(mask_offset) >= head_job.index_first
-      && GROUP_W'(mask_offset) <= head_job.index_last;
+      && mask_distance <= index_span;
 
   assign o_read_cand_valid = head_valid;
   assign o_read_cand_tag = head_job.tag;
