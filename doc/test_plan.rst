@@ -330,15 +330,23 @@ stability of both handshakes and the sticky error bits.
        first cycle after it
    * - Errors
      - ``err_cpl_free``, ``err_cpl_reg``, ``err_shape``, ``err_replace``,
-       ``err_job_overflow``, ``random_malformed``, ``malformed_hold``
+       ``err_job_overflow``, ``random_malformed``, ``malformed_hold``,
+       ``malformed_index_wrap``
      - Each error bit, misaligned and overflowing register groups that are
-       still sequenced, and the registers a malformed shape holds
+       still sequenced, the registers a malformed shape holds, and a younger
+       write of v0 held until a malformed indexed store has made its wrapped
+       index read of v0
    * - Figures
      - ``fig_stream``, ``fig_dispatch``, ``fig_completion``, ``fig_war``,
        ``fig_kill``, ``power_idle``
      - One step per FU per cycle on all five FUs and one beat a cycle, the
        three latency figures, the kill cutoff, and the flops enabled after 32
        idle cycles
+
+Note that the random source draws every malformed index range at v16, so
+``malformed_index_wrap`` is the only test whose index range wraps onto v0.
+That test drives the operand ready from a fixed pattern, high in 3 of every 10
+cycles, so that its wrapped read is made late on every seed.
 
 The bench that joins the blocks, ``tb_sys``, runs the VCU, the MAU and the
 issue block together. FU models take their steps from the issue block, read

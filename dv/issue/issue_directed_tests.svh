@@ -508,3 +508,97 @@ class issue_malformed_hold_test extends issue_directed_test;
                              target, shapes[shape], younger.first_present, older.free_cycle));
   endtask
 endclass
+
+// A masked indexed store whose index range runs past index group 7, so that its wrapped read of
+// index group 8 reads v0 again after the mask read, and a younger ALU write of v0 behind it
+class issue_malformed_index_wrap_test extends issue_directed_test;
+  `issue_register_test(issue_malformed_index_wrap_test, "malformed_index_wrap")
+
+  // Mask read first, then index groups 3 to 10 from v3 up, wrapping onto v0 at group 8
+  localparam int WRAP_READ = 6;
+
+  issue_instr store;
+  int wrap_read_cycle = NEVER;
+  bit asserts_off;
+  bit shape_error_seen;
+
+  virtual function void setup(issue_env env);
+    env.fast_ports();
+  endfunction
+
+  virtual task run(issue_env env);
+    issue_instr writer;
+    vreg_t want[$] = '{0, 3, 4, 5, 6, 7, 0, 1, 2};
+
+    // Turn the block's assertions off for the shape error only, so that its read checks still
+    // watch the wrapped read
+    $assertoff(0, tb_issue.dut);
+    asserts_off = 1'b1;
+    store = make(FU_STORE, EEW_8, 98, 25, 1, 1'b1);
+    src(store, 0, SRC_STEP, 16, 2, EEW_8);
+    src(store, 2, SRC_INDEX, 0, 3, EEW_32);
+    writer = make(FU_ALU, EEW_8, 32);
+    dst(writer, DST_STEP, 0, 0, EEW_8);
+    src(writer, 0, SRC_STEP, 20, 0, EEW_8);
+    writer.fixed_latency = 1;
+
+    // Keep the store in the block until its reads are made, because a retired instruction holds
+    // nothing and the write of v0 would then be legal
+    env.vcu.retire_hold_until = env.cycle + 1000;
+    void'(send(env, store, "index groups 3 to 12"));
+    void'(send(env, writer, "writes v0"));
+    wait_all(env, '{store, writer});
+    env.wait_idle();
+
+    // Check the setup
+    env.sb.check(store.malformed && !store.well_formed,
+                 $sformatf("%s is not malformed: %s", store.name(), store.shape_text()));
+    begin
+      bit same = store.reads.size() == want.size();
+      foreach (want[i]) if (same && store.reads[i] !== want[i]) same = 1'b0;
+      env.sb.check(same, $sformatf("model: reads of %s are not the mask read and v3..v7, v0, v1, v2", store.name()));
+    end
+    env.sb.check(env.seen_errors[IERR_SHAPE] === 1'b1, "IERR_SHAPE never set");
+    env.sb.check(wrap_read_cycle < NEVER, "the read of v0 for index group 8 was never made");
+    env.sb.check(store.free_cycle > wrap_read_cycle,
+                 $sformatf("%s freed in cycle %0d, before its read of v0 for index group 8", store.name(),
+                           store.free_cycle));
+    env.sb.check(writer.take_cycle.size() == 1, $sformatf("%s took %0d steps, not one", writer.name(),
+                                                          writer.take_cycle.size()));
+
+    // Check the write after read hold
+    $display("cycle %0d: mask read of v0, then v0 for index group 8 in cycle %0d; ALU step writing v0 presented in %0d, store retired in %0d",
+             env.cycle, wrap_read_cycle, writer.first_present, store.retire_cycle);
+    env.sb.check(writer.first_present > wrap_read_cycle,
+                 $sformatf("ALU step writing v0 presented in cycle %0d, not after the read of v0 for index group 8 in %0d",
+                           writer.first_present, wrap_read_cycle));
+  endtask
+
+  // Drive the operand ready high in 3 of every 10 cycles from a fixed pattern, so that the beat
+  // buffer holds the wrapped read back for the same cycles on every seed and in both simulators
+  virtual function void drive(issue_env env, ref issue_in_t in);
+    in.opnd_ready = (env.cycle % 10) inside {2, 5, 8};
+  endfunction
+
+  virtual function void observe(issue_env env, issue_in_t in, issue_out_t out);
+    if (store == null || in.rst_n !== 1'b1) return;
+
+    // Turn the assertions back on in the cycle after the shape error shows
+    if (asserts_off && env.seen_errors[IERR_SHAPE] === 1'b1) begin
+      if (shape_error_seen) begin
+        $asserton(0, tb_issue.dut);
+        asserts_off = 1'b0;
+        $display("cycle %0d: block assertions on again", env.cycle);
+      end
+      shape_error_seen = 1'b1;
+    end
+
+    // Find the wrapped read of v0 and let the store retire
+    if (env.refm.read_job == store && store.next_read == WRAP_READ + 1 && out.rf_read_reg === vreg_t'(0)) begin
+      wrap_read_cycle = env.cycle;
+      $display("cycle %0d: read of v0 for index group 8 of %s", env.cycle, store.name());
+    end
+    if (store.next_read >= store.reads.size() && env.vcu.retire_hold_until > env.cycle)
+      env.vcu.retire_hold_until = env.cycle;
+  endfunction
+endclass
