@@ -162,10 +162,13 @@ package avc_issue_pkg;
   endfunction
 
   // Element range of a step: [lo, hi] inside [vstart, evl)
+  // Only groups from the first group on are asked for. The first group holds vstart and every
+  // later group starts above it, so an equality stands in for the compare with vstart, which is
+  // on the lane path.
   function automatic logic [ELEM_W-1:0] step_elem_lo(issue_shape_t shape, logic [GROUP_W-1:0] group);
     logic [VL_W-1:0] group_lo;
     group_lo = VL_W'(group) << group_shift(shape.eew);
-    return (group_lo > VL_W'(shape.vstart)) ? ELEM_W'(group_lo) : shape.vstart;
+    return (group == shape.first_group) ? shape.vstart : ELEM_W'(group_lo);
   endfunction
 
   function automatic logic [ELEM_W-1:0] step_elem_hi(issue_shape_t shape, logic [GROUP_W-1:0] group);

@@ -213,24 +213,30 @@ module avc_issue_seq
   assign o_cand_write = cand.write_regs;
 
   // Decide the take, the drop and the load
-  // A step that is dropped frees the issue register in its cycle, like a taken one. The head's
-  // bit of stays is low when the head is cut or stopped at or below its candidate's group, which
-  // is then not loaded.
+  // A step that is dropped frees the issue register in its cycle, like a taken one. The head is
+  // not loaded when it is cut or stopped at or below its candidate's group. Its own bit of stays
+  // is formed again from its selected position and tag, which keeps the select across the
+  // entries off the path from the stop to the load.
   logic valid_r;
   issue_step_t step_r;
   eew_e step_eew_r;
   logic [VL_W-1:0] step_start;
+  logic [VL_W-1:0] head_start;
+  logic head_stays;
   logic take;
   logic drop;
   logic room;
 
   assign step_start = VL_W'(step_r.group) << group_shift(step_eew_r);
+  assign head_start = VL_W'(pos.group) << group_shift(shape.eew);
+  assign head_stays = head_valid && pending[head_tag] && !i_entry_cut[head_tag]
+      && !stop_reaches(i_entry_stop[head_tag], head_start);
   assign o_step_valid = valid_r && i_rst_n;
   assign take = o_step_valid && i_step_ready;
   assign drop = valid_r && (i_entry_cut[step_r.tag]
       || stop_reaches(i_entry_stop[step_r.tag], step_start));
   assign room = !valid_r || take || drop;
-  assign load = i_rst_n && room && (stays & head_r) != '0 && !i_cand_hold;
+  assign load = i_rst_n && room && head_stays && !i_cand_hold;
 
   assign o_form_valid = load;
   assign o_form_tag = head_tag;
@@ -327,6 +333,9 @@ module avc_issue_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r == oldest(
       pending, i_entry_older
   ));
+
+  a_head_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_stays == ((stays & head_r) != '0));
 
   a_load_without_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !i_cand_hold);
