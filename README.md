@@ -317,8 +317,8 @@ Each of these has a directed test of its own, listed with the rest in
 | Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
 | RTL line and branch coverage | 90%, not yet enforced | 99.3% of 591 lines and 100.0% of 140 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
 | Mutants killed | every row, at most two waived | 28 rows: 23 killed, 5 survivors not yet killed or proved (known issues) | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +8.4 ps | `make synth` |
-| Area, cells and flops before placement | none | 7,881.9 um2, 62,889 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +6.2 ps | `make synth` |
+| Area, cells and flops before placement | none | 7,897.1 um2, 63,009 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
 
 ### Blocks joined
 
@@ -427,8 +427,8 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
 - Timing margins beyond the clock uncertainty are thin. Before placement
   (`make synth`) the VCU closes at +50.0 ps (the path from `i_disp` to
   `o_disp_ready`), the MAU at +4.9 ps (the report unit's path from `i_ret`)
-  and the lane issue block at +8.4 ps (the lane-mask path from a sequencer's
-  head into its issue register). After routing the VCU's slow-corner setup
+  and the lane issue block at +6.2 ps (the path from a sequencer's head
+  register to the scoreboard's take registers). After routing the VCU's slow-corner setup
   slack is +21.1 ps (`make pnr-avc_vcu`) and the MAU's fast-corner hold slack
   is +11.3 ps (`make pnr-avc_mau`). Unrelated one-line changes have moved
   pre-placement slack by up to 60 ps in the VCU and 130 ps in the MAU, and by
