@@ -374,6 +374,9 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   specification) holds its registers conservatively, and an index range past
   index group 7 is read modulo 8. The MAU refuses such an instruction, so its
   beats reach the MAU as unexpected beats and set `MERR_OPERAND` there.
+  The random source of `tb_issue` draws every malformed index range at v16,
+  so only the directed `malformed_index_wrap` has a range that wraps onto v0,
+  and `random_malformed` runs with the block's assertions off.
 - In the bench that joins the three blocks, a step's registers and lane mask
   are checked only through the data they produce. `tb_issue` checks every
   field directly.
