@@ -254,7 +254,7 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests of the three blocks | all pass | 325 of 328 runs, and the 3 known runs below: the 2 known MAU figure tests fail, and `tb_sys sys_mem_from_zero` seed 3 passes here and fails only in the coverage build | `make test` |
+| Tests of the three blocks | all pass | 326 of 331 runs, and the 5 known runs below: the 2 known MAU figure tests and `irq_latency` seed 2 fail, and `irq_latency` seed 1 and `tb_sys sys_mem_from_zero` seed 3 pass here and fail only in the coverage build | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
@@ -264,7 +264,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Cycles from the interrupt request to the last retire record that the scalar core waits for before it takes the interrupt, behind arithmetic | none, information only | 30 at most and 9.9 on average over 550 accepts on seed 1, 33 at most and 10.5 on average over 866 accepts on seed 2 | `make test TESTS=tb:irq_latency` |
 | Interrupt accept with flushes every cycle, every second and every third cycle | 3 cycles after the start, as specified | 3 cycles | `make test TESTS=tb:irq_flush_storm` |
 | Flops enabled after 32 idle cycles, every request low | at most 5% | 179 of 8,746 (2.05%) | `make test TESTS=tb:power_idle` |
-| RTL line and branch coverage over every test | 90% | 100.0% of 1,195 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
+| RTL line and branch coverage over every test | 90% | 100.0% of 1,197 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 (429 of 429 over the three blocks) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
 | Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
