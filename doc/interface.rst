@@ -2855,8 +2855,9 @@ bit.
    * - 4
      - ``IERR_JOB_OVERFLOW``
      - A memory instruction that owes beats finds ``JOB_DEPTH`` instructions
-       with outstanding reads. Its reads are not made. This can only happen
-       when the MAU keeps its operand ready low for a long time.
+       with outstanding reads. Its reads are not made. v0 and its index
+       registers stay in its R until it is freed. This can only happen when
+       the MAU keeps its operand ready low for a long time.
 
 Reset
 ~~~~~
