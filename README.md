@@ -421,10 +421,12 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   accept came 42 cycles after the rise, 3 cycles after the resolution.
 - A request raised while the entry stopped by the accept before is still
   outstanding waits for that entry to retire (start condition 3 of "Start
-  rule"), and the entry retires only after every older entry has completed.
+  rule"), and the entry retires only after every older entry has completed
+  its groups, which the FUs decide. The block puts no bound on this wait.
   Behind resolved arithmetic the accept then misses the 12 cycles of the
-  requirements: 21 cycles at worst under the simulator (`irq_latency` seed 2)
-  and 24 in the coverage build (seed 1). Both seeds are listed as known in
+  requirements. For example, the slowest such accept of `irq_latency` came 21
+  cycles after the rise under the simulator (seed 2) and 24 in the coverage
+  build (seed 1). Both seeds are listed as known in
   `dv/tests.list`. Meeting the figure would need a second accept that moves a
   point already given to the scalar core, which the block does not do.
 - Timing margins beyond the clock uncertainty are thin. Before placement
