@@ -343,7 +343,8 @@ class issue_env;
              vcu.dispatched, vcu.retirements, vcu.redispatches, vcu.kills_sent, vcu.killed_instrs, vcu.staged_kills,
              vcu.traps, vcu.trims, vcu.irq_stops, vcu.irq_after, vcu.irq_head, vcu.irq_idle, vcu.stop_kill_meets,
              vcu.replaces, resets);
-    $display("stats: worst dispatch to first step %0d cycles", refm.worst_first_step);
+    $display("stats: worst dispatch to first step %0d cycles, longest wait of an owed read with no hold and buffer room %0d cycles",
+             refm.worst_first_step, refm.worst_read_wait);
     $display("stats: steps taken %0d, dropped by stops %0d, holds seen raw %0d waw %0d war %0d, reads %0d, beats %0d taken %0d dropped, register writes %0d",
              refm.steps_taken, refm.stop_drops, refm.held_raw, refm.held_waw, refm.held_war, refm.reads,
              refm.beats_taken, refm.beats_dropped, rf.writes);

@@ -56,6 +56,13 @@ class issue_ref_model;
   int notice_cycle = -100;
   int read_cycle = -100;
 
+  // Liveness of the next owed read
+  int due_order = -1;
+  int due_index;
+  int due_since = NEVER;
+  bit due_reported;
+  int worst_read_wait;
+
   // Counts and figures
   int steps_taken;
   int steps_dropped;
@@ -99,6 +106,7 @@ class issue_ref_model;
       key_seq[f] = -1;
     end
     beat_waiting = 1'b0;
+    due_order = -1;
     notice_cycle = cycle;
   endfunction
 
@@ -204,6 +212,7 @@ class issue_ref_model;
   function void check(issue_in_t in, issue_out_t out);
     for (int f = 0; f < NUM_FUS; f++) check_fu(f, in, out);
     check_read(out);
+    check_read_due(out);
     check_beat(in, out);
   endfunction
 
@@ -381,6 +390,40 @@ class issue_ref_model;
           sb.fail($sformatf("read of v%0d for %s while older %s still writes it", out.rf_read_reg,
                             read_job.name(), older.name()));
       end
+  endfunction
+
+  // The next owed read may wait only for an older write of its register or for a free beat buffer
+  // entry. No figure bounds the read itself, so it gets the liveness bound of the steps: a read
+  // lost by the block then fails here rather than at the cycle watchdog.
+  function void check_read_due(issue_out_t out);
+    issue_instr job = null;
+    foreach (jobs[i])
+      if (!jobs[i].reset_lost && jobs[i].kill_cycle > cycle && jobs[i].drop_cycle > cycle && !jobs[i].overflow
+          && jobs[i].next_read < jobs[i].reads.size()) begin
+        job = jobs[i];
+        break;
+      end
+    if (job == null) begin
+      due_order = -1;
+      return;
+    end
+    if (job.order != due_order || job.next_read != due_index) begin
+      due_order = job.order;
+      due_index = job.next_read;
+      due_since = NEVER;
+      due_reported = 1'b0;
+    end
+    if (out.rf_read_valid === 1'b1 || cycle < job.dispatch_cycle + 1 || read_held() || beats.size() >= BEAT_DEPTH) begin
+      if (out.rf_read_valid === 1'b1 && due_since < NEVER) worst_read_wait = max2(worst_read_wait, cycle - due_since);
+      due_since = NEVER;
+      return;
+    end
+    if (due_since == NEVER) due_since = cycle;
+    if (!due_reported && cycle >= due_since + LIVENESS_CYCLES) begin
+      due_reported = 1'b1;
+      sb.fail($sformatf("owed read %0d of %0d (v%0d) not made by cycle %0d, with no older write of it and a free beat buffer entry since cycle %0d: %s",
+                        job.next_read + 1, job.reads.size(), job.reads[job.next_read], cycle, due_since, fate(job)));
+    end
   endfunction
 
   // The next owed read waits for an older write of its register
