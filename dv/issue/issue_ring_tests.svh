@@ -240,3 +240,14 @@ class issue_ring_young_drop_test extends issue_directed_test;
     end
   endfunction
 endclass
+
+// The same rounds with a random operand ready and random dispatch gaps once the port is released,
+// so that the reads catch up with the younger loads at other cycles
+class issue_ring_young_drop_ready_test extends issue_ring_young_drop_test;
+  `issue_register_test(issue_ring_young_drop_ready_test, "ring_young_drop_ready")
+
+  virtual function void setup(issue_env env);
+    super.setup(env);
+    random_ready = 1'b1;
+  endfunction
+endclass
