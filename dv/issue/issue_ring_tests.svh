@@ -1,11 +1,8 @@
 // Operand job ring tests
 
-// Jobs dropped at the young end of the operand job ring, at every ring position. The ring
-// position is the count of memory instructions that owed beats since reset, modulo JOB_DEPTH.
-// A head instruction with nine reads is kept first in line by a low operand ready, younger
-// single-read loads queue behind it, and dispatches without a retire record replace the youngest
-// of them with arithmetic instructions that owe no beat. Loads that follow the replacement, in
-// the next cycle or after a pause, must get their own beats in program order.
+// Jobs dropped at the young end of the operand job ring, at every ring position (the count of
+// memory instructions that owed beats since reset, modulo JOB_DEPTH). Loads dispatched after a
+// replacing dispatch, in the next cycle or after a pause, must still get their own beats in order.
 class issue_ring_young_drop_test extends issue_directed_test;
   `issue_register_test(issue_ring_young_drop_test, "ring_young_drop")
 
