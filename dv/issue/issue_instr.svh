@@ -353,10 +353,10 @@ class issue_instr;
     return min2(kill_cycle, min2(free_cycle, drop_cycle));
   endfunction
 
+  // An overflowing instruction makes no reads and keeps every operand register until it is freed
   function reg_mask_t operand_reads_left();
     reg_mask_t mask = '0;
-    if (overflow) return mask;
-    for (int j = next_read; j < reads.size(); j++) mask |= reg_bit(reads[j]);
+    for (int j = overflow ? 0 : next_read; j < reads.size(); j++) mask |= reg_bit(reads[j]);
     return mask;
   endfunction
 
