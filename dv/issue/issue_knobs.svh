@@ -32,6 +32,15 @@ class issue_knobs;
   int irq_pm;
   int odd_pct;
 
+  // Replacing dispatches and operand stalls per thousand cycles, with their shapes in percent,
+  // off unless a test sets them
+  int replace_pm;
+  int replace_run_max = 1;
+  int foreign_record_pct;
+  int kill_after_replace_pct;
+  int opnd_stall_pm;
+  int opnd_stall_long_pct;
+
   // Run control, set by the test
   int num_instrs = 300;
   bit random_traffic = 1'b1;
