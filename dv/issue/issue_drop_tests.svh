@@ -403,3 +403,14 @@ class issue_random_drops_test extends issue_random_mix_test;
     env.sb.check(kills_across >= 10, $sformatf("only %0d kills across a hole", kills_across));
   endfunction
 endclass
+
+// The same traffic, with dispatch held only when JOB_DEPTH instructions owe reads, so that holes
+// left by drops can still be in the ring when it is full
+class issue_random_drops_full_test extends issue_random_drops_test;
+  `issue_register_test(issue_random_drops_full_test, "random_drops_full")
+
+  virtual function void configure(issue_env env);
+    count_holes = 1'b0;
+    super.configure(env);
+  endfunction
+endclass
