@@ -48,6 +48,7 @@ class issue_vcu_model;
   issue_instr force_kill_instr;
   int retire_hold_until = -1;
   issue_instr replace_victim;
+  issue_instr replace_target;
   bit replace_armed;
 
   // Counts
@@ -79,6 +80,7 @@ class issue_vcu_model;
     drain_end = -1;
     blocked_by = null;
     replace_armed = 1'b0;
+    replace_target = null;
   endfunction
 
   function bit idle();
@@ -214,12 +216,15 @@ class issue_vcu_model;
       issue_instr instr = queue[0];
       int tag = next_tag;
       issue_instr victim = null;
+      // A named target holds the dispatch back until it can be replaced
       if (replace_armed) begin
         foreach (entries[i])
-          if (entries[i].dispatch_cycle < t - 2 && entries[i].vcu_stop == NEVER) victim = entries[i];
+          if (entries[i].dispatch_cycle < t - 2 && entries[i].vcu_stop == NEVER
+              && (replace_target == null || entries[i] == replace_target))
+            victim = entries[i];
         if (victim != null) tag = int'(victim.tag);
       end
-      if (victim != null || !tag_busy(tag)) begin
+      if (victim != null || (!tag_busy(tag) && !(replace_armed && replace_target != null))) begin
         void'(queue.pop_front());
         instr.tag = vcu_tag_t'(tag);
         instr.stag = scalar_tag_t'(next_stag);
@@ -231,6 +236,7 @@ class issue_vcu_model;
           foreach (fus[f]) fus[f].forget(victim);
           entries.delete(index_of(victim));
           replace_victim = victim;
+          replace_target = null;
           replace_armed = 1'b0;
           replaces++;
         end else next_tag = (next_tag + 1) % NUM_ENTRIES;
