@@ -22,5 +22,6 @@ package avc_issue_tb_pkg;
   `include "issue_error_tests.svh"
   `include "issue_figure_tests.svh"
   `include "issue_power_tests.svh"
+  `include "issue_replace_tests.svh"
 
 endpackage
