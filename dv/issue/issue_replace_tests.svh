@@ -63,6 +63,7 @@ class issue_replace_test extends issue_directed_test;
   int stuck_rounds;
   int most_owed;
   int most_live;
+  int overflow_rounds;
 
   // Stray retire records due in the replacement cycle
   issue_instr stray_due[$];
@@ -153,10 +154,23 @@ class issue_replace_test extends issue_directed_test;
     return instr;
   endfunction
 
-  // Prefix that puts the kept job at index into ring position pos
-  static function int prefix_for(int pos, issue_replace_plan plan, int index, int lap);
-    int earlier = (plan.fill ? BEAT_FILL : 0) + plan.retired + index;
-    return ((pos - earlier) % JOB_DEPTH + JOB_DEPTH) % JOB_DEPTH + lap * JOB_DEPTH;
+  // Put the kept job at index into ring position pos, behind enough jobs that it still owes reads
+  function void place(issue_replace_plan plan, int pos, int index, int lap);
+    int earlier;
+    if (plan.retired + index < BEAT_FILL) plan.fill = 1'b1;
+    earlier = (plan.fill ? BEAT_FILL : 0) + plan.retired + index;
+    plan.prefix = ((pos - earlier) % JOB_DEPTH + JOB_DEPTH) % JOB_DEPTH + lap * JOB_DEPTH;
+  endfunction
+
+  // Keep every job that can hold a ring place, holes included, within the job depth
+  function void fit(issue_replace_plan plan, int owed);
+    int room = JOB_DEPTH - owed;
+    foreach (plan.replacers[i])
+      if (plan.replacers[i] == REPLACE_JOB) begin
+        if (room > 0) room--;
+        else plan.replacers[i] = REPLACE_ALU;
+      end
+    plan.behind = urange(0, room);
   endfunction
 
   // Jobs owed and not dropped, as the model counts them for the job depth
@@ -345,6 +359,7 @@ class issue_replace_test extends issue_directed_test;
     env.mau.hold_low = 1'b0;
     env.mau.ready_pct = plan.release_pct;
     settle(env, sent, 4000, ok);
+    if (env.seen_errors[IERR_JOB_OVERFLOW] === 1'b1) overflow_rounds++;
     if (!ok) begin
       recover(env, "reads or beats still owed 4000 cycles after the port was released");
       return;
@@ -411,6 +426,7 @@ class issue_replace_test extends issue_directed_test;
     $display("rounds %0d, drops %0d, %0d of them with reads owed, stray records %0d, stuck rounds %0d", rounds, drops,
              owed_drops, strays_sent, stuck_rounds);
     $display("most jobs owed before the drops %0d, before the release %0d", most_owed, most_live);
+    $display("rounds with IERR_JOB_OVERFLOW set: %0d", overflow_rounds);
     $display("ring positions of drops with reads owed: %b", positions);
     env.sb.check(owed_drops > 0, "no drop found reads owed");
     if (sweep) env.sb.check(positions == '1, $sformatf("drops with reads owed missed ring positions: %b", ~positions));
@@ -432,12 +448,12 @@ class issue_replace_youngest_test extends issue_replace_test;
     int owed = 1 + (pos * 11 + lap * 7) % (JOB_DEPTH - 1);
     int replacer = round % 3;
     plan.what = "youngest";
-    plan.fill = owed < 3 || chance(80);
+    plan.fill = chance(80);
     plan.kept = min2(owed, urange(1, 12));
     plan.retired = owed - plan.kept;
     plan.add_drop(plan.kept - 1, replacer, chance(30));
-    plan.behind = urange(0, JOB_DEPTH - owed - (replacer == REPLACE_JOB ? 1 : 0));
-    plan.prefix = prefix_for(pos, plan, plan.kept - 1, lap);
+    fit(plan, owed);
+    place(plan, pos, plan.kept - 1, lap);
     return plan;
   endfunction
 endclass
@@ -463,8 +479,8 @@ class issue_replace_middle_test extends issue_replace_test;
     plan.retired = owed - plan.kept;
     victim = round % 4 == 0 ? 0 : urange(0, plan.kept - 2);
     plan.add_drop(victim, replacer, chance(30));
-    plan.behind = urange(0, JOB_DEPTH - owed - (replacer == REPLACE_JOB ? 1 : 0));
-    plan.prefix = prefix_for(pos, plan, victim, lap);
+    fit(plan, owed);
+    place(plan, pos, victim, lap);
     return plan;
   endfunction
 endclass
@@ -488,7 +504,6 @@ class issue_replace_runs_test extends issue_replace_test;
     int length;
     int first;
     int order;
-    int replacer_jobs = 0;
     int youngest;
     plan.fill = chance(75);
     plan.kept = min2(owed, urange(3, 15));
@@ -537,16 +552,15 @@ class issue_replace_runs_test extends issue_replace_test;
         end
         plan.add_drop(victim, variant == 2 || chance(30) ? REPLACE_JOB : urange(0, 1), chance(25));
       end
-    foreach (plan.replacers[i]) if (plan.replacers[i] == REPLACE_JOB) replacer_jobs++;
 
     // A flush from a kept job above a middle run joins it with the holes above
     if (variant == 2 && chance(50)) plan.kill_from = urange(first + length, plan.kept - 1);
-    plan.behind = urange(0, max2(0, JOB_DEPTH - owed - replacer_jobs));
+    fit(plan, owed);
 
     // Sweep the youngest dropped job over the ring
     youngest = -1;
     foreach (plan.victims[i]) youngest = max2(youngest, plan.victims[i]);
-    plan.prefix = prefix_for(pos, plan, youngest, lap);
+    place(plan, pos, youngest, lap);
     return plan;
   endfunction
 endclass
@@ -564,7 +578,6 @@ class issue_replace_throttle_test extends issue_replace_test;
     issue_replace_plan plan = new();
     int owed = urange(1, JOB_DEPTH - 2);
     int drops = 0;
-    int replacer_jobs = 0;
     plan.what = "throttled";
     plan.reset_first = round == 0;
     plan.prefix = urange(0, 9);
@@ -576,12 +589,10 @@ class issue_replace_throttle_test extends issue_replace_test;
     plan.gap = chance(50) ? 0 : urange(1, 6);
     for (int k = plan.kept - 1; k >= 0 && drops < 4; k--)
       if (k == plan.kept - 1 || chance(40)) begin
-        int replacer = urange(0, 2);
-        plan.add_drop(k, replacer, chance(30));
-        replacer_jobs += int'(replacer == REPLACE_JOB);
+        plan.add_drop(k, urange(0, 2), chance(30));
         drops++;
       end
-    plan.behind = urange(0, max2(0, JOB_DEPTH - owed - replacer_jobs));
+    fit(plan, owed);
     return plan;
   endfunction
 endclass
@@ -607,7 +618,7 @@ class issue_replace_full_tail_test extends issue_replace_test;
     length = urange(1, min2(plan.kept, 4));
     plan.gap = chance(50) ? 0 : urange(1, 4);
     for (int k = 0; k < length; k++) plan.add_drop(plan.kept - 1 - k, urange(0, 1), chance(25));
-    plan.prefix = prefix_for(pos, plan, plan.kept - 1, lap);
+    place(plan, pos, plan.kept - 1, lap);
     return plan;
   endfunction
 endclass
@@ -617,8 +628,13 @@ endclass
 class issue_replace_full_middle_test extends issue_replace_test;
   `issue_register_test(issue_replace_full_middle_test, "replace_full_middle")
 
+  // A refused job stalls its round, so the round's own limit resets it before the watchdog and
+  // every later round still runs
   virtual function void more_setup(issue_env env);
     sweep = 1'b1;
+    env.knobs.stall_cycles = 6000;
+    env.knobs.max_errors = 4000;
+    env.sb.max_printed = 40;
   endfunction
 
   virtual function issue_replace_plan make_plan(int round);
@@ -632,7 +648,7 @@ class issue_replace_full_middle_test extends issue_replace_test;
     plan.retired = JOB_DEPTH - plan.kept;
     victim = urange(0, plan.kept - 2);
     plan.add_drop(victim, urange(0, 1), chance(25));
-    plan.prefix = prefix_for(pos, plan, victim, lap);
+    place(plan, pos, victim, lap);
     return plan;
   endfunction
 endclass
