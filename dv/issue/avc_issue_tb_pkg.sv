@@ -24,5 +24,6 @@ package avc_issue_tb_pkg;
   `include "issue_power_tests.svh"
   `include "issue_ring_tests.svh"
   `include "issue_drop_tests.svh"
+  `include "issue_replace_tests.svh"
 
 endpackage
