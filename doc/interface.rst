@@ -2755,7 +2755,10 @@ is presented from the next cycle, so a read in cycle t can reach
 its data at the start of the cycle, counting the read still in flight, so
 nothing is lost while ``i_opnd_ready`` is low. The third entry covers the beat
 that leaves in the same cycle, so that one beat a cycle flows without the read
-waiting on ``i_opnd_ready``. Beats leave in read order.
+waiting on ``i_opnd_ready``. Beats leave in read order. A beat that a kill or a
+replacing dispatch discards can keep its entry until the beats ahead of it
+have left, so while ``i_opnd_ready`` is low such entries can hold back the
+reads behind them.
 
 Notices
 ~~~~~~~
