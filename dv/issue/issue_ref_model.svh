@@ -26,6 +26,10 @@ class issue_ref_model;
   issue_read_t watch[$];
   int last_broadcast = -100;
 
+  // Beat buffer entries in read order. A discarded beat may keep its entry until every beat ahead
+  // of it has left, so it stays here while an owed beat is ahead of it.
+  issue_read_t entries[$];
+
   // Error bits the traffic so far calls for, the cycle of the input behind each, and bits that
   // the traffic may set without calling for them
   logic [ISSUE_ERR_W-1:0] expected_errors;
@@ -98,6 +102,7 @@ class issue_ref_model;
     jobs.delete();
     beats.delete();
     watch.delete();
+    entries.delete();
     last_broadcast = -100;
     expected_errors = '0;
     allowed_errors = '0;
@@ -394,7 +399,9 @@ class issue_ref_model;
 
   // The next owed read may wait only for an older write of its register or for a free beat buffer
   // entry. No figure bounds the read itself, so it gets the liveness bound of the steps: a read
-  // lost by the block then fails here rather than at the cycle watchdog.
+  // lost by the block then fails here rather than at the cycle watchdog. Room is counted from the
+  // entries, which keep a discarded beat while an owed beat is ahead of it, so a block that frees
+  // such an entry at once and one that waits both pass.
   function void check_read_due(issue_out_t out);
     issue_instr job = null;
     foreach (jobs[i])
@@ -413,7 +420,7 @@ class issue_ref_model;
       due_since = NEVER;
       due_reported = 1'b0;
     end
-    if (out.rf_read_valid === 1'b1 || cycle < job.dispatch_cycle + 1 || read_held() || beats.size() >= BEAT_DEPTH) begin
+    if (out.rf_read_valid === 1'b1 || cycle < job.dispatch_cycle + 1 || read_held() || entries.size() >= BEAT_DEPTH) begin
       if (out.rf_read_valid === 1'b1 && due_since < NEVER) worst_read_wait = max2(worst_read_wait, cycle - due_since);
       due_since = NEVER;
       return;
@@ -509,11 +516,12 @@ class issue_ref_model;
       read_job.next_read++;
       beats.push_back(read);
       watch.push_back(read);
+      entries.push_back(read);
       reads++;
       read_cycle = cycle;
     end
     if (out.opnd_valid === 1'b1 && in.opnd_ready === 1'b1 && beats.size() > 0) begin
-      void'(beats.pop_front());
+      free_taken(beats.pop_front());
       beats_taken++;
     end
 
@@ -666,6 +674,32 @@ class issue_ref_model;
     instr.refresh_reads();
   endfunction
 
+  // Free the entry of a beat taken by the MAU
+  function void free_taken(issue_read_t taken);
+    foreach (entries[i])
+      if (entries[i].instr == taken.instr && entries[i].cycle == taken.cycle) begin
+        entries.delete(i);
+        return;
+      end
+  endfunction
+
+  // Free the entries of discarded beats with no owed beat ahead of them. A beat counts as discarded
+  // from the cycle after its kill or drop, as in the pruning of the owed beats.
+  function void free_discarded();
+    bit owed_ahead = 1'b0;
+    int i = 0;
+    while (i < entries.size()) begin
+      issue_instr instr = entries[i].instr;
+      if (instr.reset_lost || min2(instr.kill_cycle, instr.drop_cycle) < cycle) begin
+        if (!owed_ahead) begin
+          entries.delete(i);
+          continue;
+        end
+      end else owed_ahead = 1'b1;
+      i++;
+    end
+  endfunction
+
   // Forget what no check needs any more
   function void prune();
     for (int i = instrs.size() - 1; i >= 0; i--)
@@ -683,6 +717,7 @@ class issue_ref_model;
       end
     for (int i = watch.size() - 1; i >= 0; i--)
       if (watch[i].instr.gone_cycle() < cycle) watch.delete(i);
+    free_discarded();
   endfunction
 
   // Instructions that still owe steps, for the drain at the end
