@@ -267,7 +267,7 @@ Each of these has a directed test of its own, listed with the rest in
 | RTL line and branch coverage over every test | 90% | 100.0% of 1,197 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 (429 of 429 over the three blocks) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
-| Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | every row but at most two waived | 40 rows: 36 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +50.0 ps | `make synth` |
 | Area and flops before placement | none | 8,093.5 um2, 8,746 flops | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +21.1 ps and +72.0 ps | `make pnr-avc_vcu` |
