@@ -584,7 +584,19 @@ with ``make mutants MUTANT_FLAGS="m47 m55"``. Each block may waive at most two
 survivors, each with its reason in the row.
 
 A row whose note says "proved equivalent" is proved instead of simulated. The
-usual proof is the Yosys equivalence engine on the single module. A changed
+usual proof is the Yosys equivalence engine on the single module, which reads
+``avc_pkg``, ``avc_mau_pkg`` for a MAU file, the clock gate and the row's
+file. A file of the lane issue block reads instead the packages and the clock
+gate of ``rtl/avc_issue.f`` and its own file. The block's top, ``avc_issue``,
+reads every unit of that list too, because its outputs depend on them. The
+engine did not finish within 30 minutes on the whole flattened block, so a row
+of the top gets a miter in which every register of the two copies is cut into
+an input that both share and an output for its next value. Identical logic
+then merges, and one SAT proof must show that every output and every next
+value agree in every state, reachable or not. This method was checked on a
+copy with a deliberate test bug that drops ``i_opnd_ready`` from the top's
+``opnd_ready``, which ``tb_issue:smoke`` kills and for which the proof fails
+with a counterexample. A changed
 reset value cannot pass that proof, because the two reset states differ, so a
 row whose note says "proved equivalent from reset" gets a miter of the original
 and the mutated module instead. Both copies start from one shared state with
@@ -600,10 +612,13 @@ reset.
 The lane issue block's 30 rows were drawn with ``mutate.py draw`` across its
 six files before any run. Two rows (``m71``, ``m74``) left the table because
 they do not build. Of the 28 that remain, 23 are killed by a ``tb_issue`` test
-and run in ``make ci``. ``m72``, ``m78``, ``m86``, ``m87`` and ``m98`` survive
-every ``tb_issue`` test and have no proof yet, so they are marked out of CI
-and listed as known issues. ``make ci`` runs the rows marked for CI, and
-``make mutants`` alone runs every row.
+and run in ``make ci``. ``m72``, which drops ``i_rst_n`` from the top's
+``o_rf_read_valid``, survives every test and is proved equivalent, because
+the operand unit already holds its read valid low in reset. It runs in ``make
+ci`` as well. ``m78``, ``m86``, ``m87`` and ``m98`` survive every
+``tb_issue`` test and have no proof yet, so they are marked out of CI and
+listed as known issues. ``make ci`` runs the rows marked for CI, and ``make
+mutants`` alone runs every row.
 
 The memory address unit's 24 rows were drawn with ``mutate.py draw`` before
 any run: 21 lines across the MAU files and 3 more from the operand unit, which

@@ -246,13 +246,24 @@ def apply(row, root, folder):
 ICG_STUB = "(* blackbox *)\nmodule ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK);\nendmodule\n"
 
 
+# An issue-block file reads the packages and clock gate of the block's file list,
+# and the block's top reads every unit of that list as well.
 def rtl_sources(row, tree):
-    packages = ("avc_pkg.sv", "avc_mau_pkg.sv") if Path(row["file"]).name.startswith("avc_mau") else ("avc_pkg.sv",)
-    return " ".join(str(tree / "rtl" / name) for name in packages + ("avc_clock_gate.sv", Path(row["file"]).name))
+    name = Path(row["file"]).name
+    if block_of(row) == "avc_issue":
+        listed = (tree / "rtl/avc_issue.f").read_text().split()
+        names = [entry for entry in listed if name == "avc_issue.sv" or entry == name
+                 or entry.endswith("_pkg.sv") or entry == "avc_clock_gate.sv"]
+    else:
+        packages = ("avc_pkg.sv", "avc_mau_pkg.sv") if name.startswith("avc_mau") else ("avc_pkg.sv",)
+        names = packages + ("avc_clock_gate.sv", name)
+    return " ".join(str(tree / "rtl" / entry) for entry in names)
 
 
 def prove(row, root, folder):
     module = Path(row["file"]).stem
+    if Path(row["file"]).name == "avc_issue.sv":
+        return prove_cut(row, root, folder)
     (folder / "icg_stub.v").write_text(ICG_STUB)
     steps = []
     for name, tree in (("gold", root), ("gate", folder)):
@@ -263,6 +274,29 @@ def prove(row, root, folder):
               "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
               "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
     with open(folder / "run.log", "w") as log:
+        result = subprocess.run(["yosys", "-q", "-p", "; ".join(steps)], stdout=log, stderr=subprocess.STDOUT)
+    return "proved equivalent" if result.returncode == 0 else "proof failed"
+
+
+# Prove the lane issue top with a miter of both copies, every register cut
+# The equivalence engine did not finish in 30 minutes on the whole flattened
+# block, so each register becomes an input that both copies share, and its next
+# value an output. Identical logic then merges, and what is left is one
+# combinational proof. It passes only if every output and next value agrees in
+# every state, reachable or not. Clock gates are read as enables of their registers.
+def prove_cut(row, root, folder):
+    module = Path(row["file"]).stem
+    steps = []
+    for name, tree in (("gold", root), ("gate", folder)):
+        steps += [f"read_verilog -sv {root / 'formal/asap7_icg_model.sv'}",
+                  f"read_slang --top {module} {rtl_sources(row, tree)}", f"hierarchy -top {module}",
+                  "proc", "memory", "flatten", "formalff -declockgate", "async2sync", "dffunmap",
+                  "expose -cut -dff", "opt_clean", f"rename {module} {name}", f"design -stash {name}"]
+    steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter", "opt -fast",
+              "sat -verify -prove-asserts -seq 1 miter"]
+    with open(folder / "run.log", "w") as log:
+        print(f"prove: cutting the registers of {module}", file=log, flush=True)
         result = subprocess.run(["yosys", "-q", "-p", "; ".join(steps)], stdout=log, stderr=subprocess.STDOUT)
     return "proved equivalent" if result.returncode == 0 else "proof failed"
 

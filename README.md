@@ -316,7 +316,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Kill broadcast in t | nothing of a killed tag from t + 1 | none from t + 1 (9 steps and 2 beats presented in t) | `make test TESTS=tb_issue:fig_kill` |
 | Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
 | RTL line and branch coverage | 90%, not yet enforced | 99.3% of 591 lines and 100.0% of 140 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
-| Mutants killed | every row, at most two waived | 28 rows: 23 killed, 5 survivors not yet killed or proved (known issues) | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 28 rows: 23 killed, 1 proved equivalent (`m72`), 4 survivors not yet killed or proved (known issues) | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +6.2 ps | `make synth` |
 | Area, cells and flops before placement | none | 7,897.1 um2, 63,009 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
 
@@ -364,11 +364,10 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   formal proofs, and `make pnr` does not lay it out, so its layout, the
   equivalence check of a routed netlist and its gate-level runs have not been
   made. Its timing is known only from synthesis.
-- Five of the lane issue block's mutant rows survive every `tb_issue` test and
-  have no proof yet: `m72` (the reset term of `o_rf_read_valid`), `m78`,
-  `m86`, `m87` and `m98` (the trimming of holes at the young end of the
-  operand job ring, which only a replacing dispatch without a retire record
-  leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
+- Four of the lane issue block's mutant rows survive every `tb_issue` test and
+  have no proof yet: `m78`, `m86`, `m87` and `m98` (the trimming of holes at
+  the young end of the operand job ring, which only a replacing dispatch
+  without a retire record leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
   mutants` alone reports them as not killed.
 - A malformed shape at the lane issue block (see "Dispatch" in the
   specification) holds its registers conservatively, and an index range past
