@@ -267,7 +267,7 @@ Each of these has a directed test of its own, listed with the rest in
 | RTL line and branch coverage over every test | 90% | 100.0% of 1,197 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 (429 of 429 over the three blocks) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
-| Mutants killed or proved equivalent | every row but at most two waived | 39 rows: 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | every row but at most two waived | 40 rows: 36 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +50.0 ps | `make synth` |
 | Area and flops before placement | none | 8,093.5 um2, 8,746 flops | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +21.1 ps and +72.0 ps | `make pnr-avc_vcu` |
@@ -316,7 +316,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Kill broadcast in t | nothing of a killed tag from t + 1 | none from t + 1 (9 steps and 2 beats presented in t) | `make test TESTS=tb_issue:fig_kill` |
 | Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
 | RTL line and branch coverage | 90%, not yet enforced | 99.3% of 591 lines and 100.0% of 140 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
-| Mutants killed | every row, at most two waived | 28 rows: 23 killed, 5 survivors not yet killed or proved (known issues) | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 28 rows: 23 killed, 1 proved equivalent (`m72`), 4 survivors not yet killed or proved (known issues) | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +6.2 ps | `make synth` |
 | Area, cells and flops before placement | none | 7,897.1 um2, 63,009 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
 
@@ -364,11 +364,10 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   formal proofs, and `make pnr` does not lay it out, so its layout, the
   equivalence check of a routed netlist and its gate-level runs have not been
   made. Its timing is known only from synthesis.
-- Five of the lane issue block's mutant rows survive every `tb_issue` test and
-  have no proof yet: `m72` (the reset term of `o_rf_read_valid`), `m78`,
-  `m86`, `m87` and `m98` (the trimming of holes at the young end of the
-  operand job ring, which only a replacing dispatch without a retire record
-  leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
+- Four of the lane issue block's mutant rows survive every `tb_issue` test and
+  have no proof yet: `m78`, `m86`, `m87` and `m98` (the trimming of holes at
+  the young end of the operand job ring, which only a replacing dispatch
+  without a retire record leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
   mutants` alone reports them as not killed.
 - A malformed shape at the lane issue block (see "Dispatch" in the
   specification) holds its registers conservatively, and an index range past
