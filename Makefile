@@ -61,7 +61,7 @@ help:
 	@echo "make test      every test in dv/tests.list (TESTS=top:test selects)"
 	@echo "make coverage  line, branch and cover-point coverage in Verilator"
 	@echo "make formal    SymbiYosys proofs on the reduced build"
-	@echo "make mutants   every row of dv/mutants/mutants.tsv (make ci runs the rows marked for CI)"
+	@echo "make mutants   every row of dv/mutants/mutants.tsv"
 	@echo "make ci        lint, elab, replay, test, coverage, formal and every mutant"
 	@echo "make synth     synthesis of every block at full size at the slow corner, outside CI"
 	@echo "               (synth-avc_vcu, synth-avc_mau and synth-avc_issue take one block)"
@@ -242,9 +242,6 @@ COVERAGE_SCORE = awk -v goal=$(COVERAGE_GOAL) -v goal_open="$(COVERAGE_GOAL_OPEN
 mutants:
 	TEST_TIMEOUT=$(MUTANT_TIMEOUT) python3 dv/mutants/mutate.py --build $(BUILD)/mutants run $(MUTANT_FLAGS)
 
-# CI runs the mutant rows marked for it. A row stays out only while it survives every test and
-# has no proof yet, and the README lists each such row as a known issue.
-ci: MUTANT_FLAGS += --ci
 ci: tools lint elab replay test coverage formal mutants
 
 clean:

@@ -13,7 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "in_ci", "note"]
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "note"]
 BANNER = ("# Deliberate test bugs. Each row is a one-line RTL fault that make mutants applies to a copy "
           "under build/mutants/, never to rtl/. Rows are drawn by dv/mutants/mutate.py draw.")
 MAX_WAIVED = 2
@@ -209,7 +209,7 @@ def draw(args, root, build):
         bench = f"tb_{unit}" if (root / f"dv/tb_{unit}.f").exists() else block_bench
         rows.append({"id": name, "file": relative, "line": str(number), "old": text,
                      "new": OPERATORS[operator](text, in_reset), "operator": operator,
-                     "test": f"{bench}:*", "in_ci": "no", "note": f"{kind}, not run"})
+                     "test": f"{bench}:*", "note": f"{kind}, not run"})
         print(f"{name} {relative}:{number} {operator}")
     write_table(table, rows)
     print(f"draw: {len(picks)} rows added to {table.relative_to(root)}")
@@ -406,11 +406,10 @@ def run(args, root, build):
         sys.exit(f"error: no mutant table at {table}")
     if "SIM_RUN" not in os.environ:
         sys.exit("error: SIM_RUN is not set; run through make mutants")
-    rows = [row for row in read_table(table)
-            if (not args.ci or row["in_ci"] == "yes") and (not args.id or row["id"] in args.id)]
+    rows = [row for row in read_table(table) if not args.id or row["id"] in args.id]
     if not rows:
-        print("mutants: no rows selected" + (" (none marked for CI)" if args.ci else ""))
-        return 0 if args.ci and not args.id else 1
+        print("mutants: no rows selected")
+        return 1
     print(f"mutants: {len(rows)} rows on {args.jobs} jobs")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_one(row, root, build), rows))
@@ -437,7 +436,11 @@ def run(args, root, build):
     # Each block keeps its own allowance of waivers
     over = False
     for block in ("avc_vcu", "avc_mau", "avc_issue"):
+        mine = [verdict for row, verdict in zip(rows, verdicts) if block_of(row) == block]
         count = sum(block_of(row) == block for row in waived)
+        if mine:
+            print(f"mutants: {block} {len(mine)} rows, {sum(v.startswith('killed') for v in mine)} killed, "
+                  f"{mine.count('proved equivalent')} proved equivalent, {count} waived")
         if count > MAX_WAIVED:
             print(f"mutants: {count} waived survivors in {block}, at most {MAX_WAIVED} allowed")
             over = True
@@ -455,7 +458,6 @@ def main():
     drawing.add_argument("--clock-gate", default="avc_clock_gate")
     drawing.add_argument("--files", nargs="*", default=[], help="draw only from these RTL file names")
     running = commands.add_parser("run")
-    running.add_argument("--ci", action="store_true")
     running.add_argument("--record", action="store_true")
     running.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", os.cpu_count())))
     running.add_argument("id", nargs="*")
