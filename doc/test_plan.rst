@@ -318,7 +318,11 @@ write-after-write or write-after-read hold exists against an older
 instruction, the step's fields and lane mask, the notice cutoffs, the order,
 registers and data of the operand reads and beats (a beat must carry the
 value its register held once every older writer had completed), the payload
-stability of both handshakes and the sticky error bits.
+stability of both handshakes and the sticky error bits. The specification
+gives no cycle figure for an operand read, so the bench applies its own
+liveness bound of 16 cycles to the next owed read while no older write of its
+register is outstanding and a beat buffer entry is free. A discarded beat
+counts as holding its entry until the beats ahead of it have left.
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +358,16 @@ stability of both handshakes and the sticky error bits.
        still sequenced, the registers a malformed shape holds, and a younger
        write of v0 held until a malformed indexed store has made its wrapped
        index read of v0
+   * - Dropped operand jobs
+     - ``ring_young_drop``, ``ring_young_drop_ready``, ``replace_youngest``,
+       ``replace_middle``, ``replace_runs``, ``replace_throttle``,
+       ``replace_full_tail``, ``replace_full_middle``, ``random_drops``,
+       ``random_drops_full``
+     - Memory instructions that owe reads behind a held or slow operand port,
+       dropped by replacing dispatches with no retire record or with a record
+       of another scalar tag, singly, in runs and next to kills, at every
+       position of the job ring, with new memory instructions right behind
+       the drops and while the ring wraps, up to the job depth
    * - Figures
      - ``fig_stream``, ``fig_dispatch``, ``fig_completion``, ``fig_war``,
        ``fig_kill``, ``power_idle``
@@ -611,14 +625,19 @@ reset.
 
 The lane issue block's 30 rows were drawn with ``mutate.py draw`` across its
 six files before any run. Two rows (``m71``, ``m74``) left the table because
-they do not build. Of the 28 that remain, 23 are killed by a ``tb_issue`` test
-and run in ``make ci``. ``m72``, which drops ``i_rst_n`` from the top's
-``o_rf_read_valid``, survives every test and is proved equivalent, because
-the operand unit already holds its read valid low in reset. It runs in ``make
-ci`` as well. ``m78``, ``m86``, ``m87`` and ``m98`` survive every
-``tb_issue`` test and have no proof yet, so they are marked out of CI and
-listed as known issues. ``make ci`` runs the rows marked for CI, and ``make
-mutants`` alone runs every row.
+they do not build. Of the 28 that remain, 23 were killed by the ``tb_issue``
+tests of their first run. ``m78``, ``m86``, ``m87`` and ``m98`` survived every
+test of that run. Each faults the reclaiming of the holes that dropped
+operand jobs leave at the young end of the job ring, at a ring position that
+the random tests rarely reached, so the directed ``ring_young_drop``, the
+``replace_*`` tests and ``random_drops`` were written for them from the
+specification. ``ring_young_drop`` seed 60 kills all four. Two of the new
+tests, ``random_drops_full`` and ``replace_full_middle``, fail on the design
+because holes in the middle of the ring count against the job depth, and are
+listed as known. ``m72``, which
+drops ``i_rst_n`` from the top's ``o_rf_read_valid``, survives every test and
+is proved equivalent, because the operand unit already holds its read valid
+low in reset. ``make mutants`` and ``make ci`` run every row of the table.
 
 The memory address unit's 24 rows were drawn with ``mutate.py draw`` before
 any run: 21 lines across the MAU files and 3 more from the operand unit, which
@@ -632,3 +651,28 @@ walk's reset value of ``gen_first_r``) survives every test of ``tb_mau``,
 ``tb_mau_walk`` and ``tb_mau_report`` and is proved equivalent from reset. The
 register is read only while the walk is busy, and the first cycle after reset,
 in which the walk is idle, rewrites it.
+
+Rows have left the table because they did not build or because their line
+had changed, and no row's fault has been rewritten. Rows that do not build
+left at their first run: ``m18`` and ``m22`` of the VCU's intake and
+``m40`` of its retirement unit (a zero assigned to an enumerated field), ``m28`` of the
+operation table (an inverted size check that stops elaboration), ``m46`` of
+the interrupt unit and ``m59`` of the MAU's report unit (an enumeration value
+made equal to another), ``m46`` of the MAU's records and ``m71`` of the lane
+issue table (a ``<=`` turned into ``<``, which leaves an expression as a
+statement) and ``m74`` of the lane issue operand unit (an unbalanced
+bracket). The draw numbers a new row after the highest row present, so
+``m40`` and ``m46`` have each named two rows. ``m07`` and ``m12`` of the write
+grant and ``m21`` of the completion tracker left after they had been killed,
+because their lines were rewritten, and four rows (``m35`` to ``m38``) were
+drawn to replace them and ``m28``. ``m64`` left when its statement moved and
+came back on its new line.
+
+Each of these faults was later applied to the line that now does the same
+job and built with the simulator and lint. Only ``m22``'s fault builds on
+today's line, the EEW thermometer of the intake, so it is back as ``m100``,
+which ``tb:power_idle`` seed 2 kills. The other do-not-build rows still fail
+to build. ``m07`` and ``m21`` had lost their lines only to a change of
+spacing and ``m12``'s line now tests one bit per entry, so their faults are
+back as ``m101``, ``m102`` and ``m103``. ``tb:random_mix`` seed 1 kills all
+three.

@@ -25,8 +25,8 @@ three blocks are written in SystemVerilog for one 400 MHz clock on ASAP7.
 The release covers the VCU and the memory address unit, which have passed
 the closure steps (coverage, formal checks, mutants and layout). The lane
 issue block is built, joined to both and tested, and meets 400 MHz in
-synthesis, but its closure (coverage goal, proofs, the remaining mutants and
-layout) is not done yet. What is open is listed under "Known issues". The
+synthesis, but its closure (coverage goal, proofs and layout) is not done
+yet. What is open is listed under "Known issues". The
 port-level specification of all three blocks is `doc/interface.rst`.
 
 ```
@@ -100,7 +100,7 @@ It runs, in order:
 | `make test` | Every test in `dv/tests.list` under the simulator, each from a random start state of the design |
 | `make coverage` | The same tests in Verilator: RTL line and branch coverage of the VCU and the MAU against 90% (the lane issue block's figures are printed, its goal is not yet enforced), and every cover point of the test plan |
 | `make formal` | SymbiYosys on the reduced builds: proofs of the VCU (4 entries, 8 elements) and proofs and bounded checks of the MAU (2 records, 2 lookup slots, 4 pieces) |
-| `make mutants` | The rows of `dv/mutants/mutants.tsv` marked for CI (`make mutants` alone runs every row), deliberate test bugs applied to a copy of `rtl/` under `build/` |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of `rtl/` under `build/` |
 
 Select tests with `make test TESTS=tb:random_mix` or `make test
 TESTS='tb_mau:*'`. Outside CI, `make synth` synthesizes the three blocks at full
@@ -267,7 +267,7 @@ Each of these has a directed test of its own, listed with the rest in
 | RTL line and branch coverage over every test | 90% | 100.0% of 1,197 lines and 100.0% of 254 branches, 5 exclusions | `make coverage` |
 | Cover points of the test plan | all hit | 112 of 112 (429 of 429 over the three blocks) | `make coverage` |
 | Formal proofs on the reduced build (4 entries, 8 elements) | all proved | 6 of 6 proved unbounded: drain window (PDR), retire order, store release below the stop, grants behind cleared memory and flags over retired groups (k-induction, depth 4), idle progress (k-induction, depth 10) | `make formal` |
-| Mutants killed or proved equivalent | every row but at most two waived | 40 rows: 36 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | every row but at most two waived | 43 rows: 39 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +50.0 ps | `make synth` |
 | Area and flops before placement | none | 8,093.5 um2, 8,746 flops | `make synth` |
 | Worst setup and hold slack after routing, slow corner (WC) | not negative | +21.1 ps and +72.0 ps | `make pnr-avc_vcu` |
@@ -316,7 +316,7 @@ Each of these has a directed test of its own, listed with the rest in
 | Kill broadcast in t | nothing of a killed tag from t + 1 | none from t + 1 (9 steps and 2 beats presented in t) | `make test TESTS=tb_issue:fig_kill` |
 | Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
 | RTL line and branch coverage | 90%, not yet enforced | 99.3% of 591 lines and 100.0% of 140 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 28 rows: 23 killed, 1 proved equivalent (`m72`), 4 survivors not yet killed or proved (known issues) | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 28 rows: 27 killed, 1 proved equivalent (`m72`), none waived | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner, before placement | not negative | +6.2 ps | `make synth` |
 | Area, cells and flops before placement | none | 7,897.1 um2, 63,009 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
 
@@ -364,11 +364,27 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   formal proofs, and `make pnr` does not lay it out, so its layout, the
   equivalence check of a routed netlist and its gate-level runs have not been
   made. Its timing is known only from synthesis.
-- Four of the lane issue block's mutant rows survive every `tb_issue` test and
-  have no proof yet: `m78`, `m86`, `m87` and `m98` (the trimming of holes at
-  the young end of the operand job ring, which only a replacing dispatch
-  without a retire record leaves). They stay in `dv/mutants/mutants.tsv`, marked out of CI, and `make
-  mutants` alone reports them as not killed.
+- A memory instruction dropped by a replacing dispatch without a retire
+  record (`IERR_REPLACE`) leaves its job in the lane issue block's operand job
+  ring until the reads reach it, unless it is at the young end. Such holes
+  count against `JOB_DEPTH`, so an instruction that finds fewer than
+  `JOB_DEPTH` instructions owing reads can get `IERR_JOB_OVERFLOW`, and its
+  reads are not made. The specification allows that error only at
+  `JOB_DEPTH` instructions and says that an error changes no other
+  instruction. `tb_issue random_drops_full` (seeds 44 to 46) and
+  `replace_full_middle` (seed 46) fail on this and are listed as known in
+  `dv/tests.list`. `random_drops` and the other `replace_*` tests keep the
+  owed jobs and holes below the depth, so they pass.
+- The block skips a hole in its operand job ring in one cycle, so a run of
+  dropped jobs delays the next live job's first read by a cycle each. The
+  specification gives no figure for this, and the bench's own liveness bound
+  for an owed read is 16 cycles. In `replace_runs` seed 42 one read waited 11
+  cycles behind 11 holes. A run of 16 or more would fail the bound, and no
+  test makes one.
+- The specification does not say whether a kill that names a tag in the
+  cycle in which a dispatch replaces that tag without a retire record also
+  drops the old instruction. The VCU model of `tb_issue` never sends such a
+  kill, so this case is not tested.
 - A malformed shape at the lane issue block (see "Dispatch" in the
   specification) holds its registers conservatively, and an index range past
   index group 7 is read modulo 8. The MAU refuses such an instruction, so its
