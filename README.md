@@ -254,7 +254,7 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests of the three blocks | all pass | 326 of 331 runs, and the 5 known runs below: the 2 known MAU figure tests and `irq_latency` seed 2 fail, and `irq_latency` seed 1 and `tb_sys sys_mem_from_zero` seed 3 pass here and fail only in the coverage build | `make test` |
+| Tests of the three blocks | all pass | 339 of 348 runs, and the 9 known runs below: the 2 known MAU figure tests, `irq_latency` seed 2, `random_drops_full` seeds 44 to 46 and `replace_full_middle` seed 46 fail, and `irq_latency` seed 1 and `tb_sys sys_mem_from_zero` seed 3 pass here and fail only in the coverage build | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
