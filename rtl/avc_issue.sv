@@ -261,6 +261,7 @@ module avc_issue
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_test_en        (i_test_en),
+      .i_alloc_tag      (alloc_tag),
       .i_alloc_job_valid(alloc_job_valid),
       .i_alloc_job      (alloc_job),
       .i_kill_valid     (i_kill_valid),

@@ -8,6 +8,7 @@ module avc_issue_operand
     input logic i_rst_n,
     input logic i_test_en,
 
+    input vcu_tag_t   i_alloc_tag,
     input logic       i_alloc_job_valid,
     input issue_job_t i_alloc_job,
 
@@ -45,7 +46,7 @@ module avc_issue_operand
   localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int JOB_BITS = $bits(issue_job_t);
   localparam int BEAT_BITS = $bits(avc_mau_pkg::mau_operand_t);
-  localparam int JOB_CTRL_BITS = 3 * JOB_DEPTH + 2 * (JOB_PTR_W + 1) + JOB_BITS + 2 + GROUP_W;
+  localparam int JOB_CTRL_BITS = 5 * JOB_DEPTH - 1 + 2 * (JOB_PTR_W + 1) + JOB_BITS + 2 + GROUP_W;
   localparam int BEAT_CTRL_BITS = 2 * BEAT_DEPTH + BEAT_SLOT_W + BEAT_COUNT_W + 2 + TAG_W;
 
   // Ring pointers
@@ -64,10 +65,15 @@ module avc_issue_operand
   end
 
   // Job ring
-  // The head is also kept one-hot, and the head job's payload is copied into its own register,
-  // so the read and the board's hold start from registers and not from a 32-way select.
+  // The head is also kept one-hot and as a mask of the slots at and below it, the slots from the
+  // head to the tail are kept as a mask, and the head job's payload is copied into its own
+  // register, so the read, the board's hold and the search for holes start from registers and
+  // not from a 32-way select or a pointer compare.
   job_ptr_t job_head_r;
   job_mask_t head_onehot_r;
+  logic [JOB_DEPTH-2:0] head_low_r;
+  job_mask_t head_fill;
+  job_mask_t job_inside_r;
   issue_job_t head_job_r;
   job_ptr_t job_tail_r;
   job_mask_t job_valid_r;
@@ -107,6 +113,27 @@ module avc_issue_operand
     return bits & ~above;
   endfunction
 
+  // Set every bit at and below the set bits
+  function automatic job_mask_t fill_down(job_mask_t bits);
+    job_mask_t filled;
+    filled = bits;
+    for (int shift = 1; shift < JOB_DEPTH; shift *= 2) filled |= filled >> shift;
+    return filled;
+  endfunction
+
+  // Set every bit at and above the set bits
+  function automatic job_mask_t fill_up(job_mask_t bits);
+    job_mask_t filled;
+    filled = bits;
+    for (int shift = 1; shift < JOB_DEPTH; shift *= 2) filled |= filled << shift;
+    return filled;
+  endfunction
+
+  // Move every slot's bit one slot towards the young end
+  function automatic job_mask_t rotate_up(job_mask_t bits);
+    return {bits[JOB_DEPTH-2:0], bits[JOB_DEPTH-1]};
+  endfunction
+
   // Match the kill broadcast and the retire record by VCU tag
   // The kill is taken from the ports rather than from the table's cut, so the retire record's
   // scalar-tag match stays off the ring pointers and the push. Only live jobs are killed, and a
@@ -124,9 +151,9 @@ module avc_issue_operand
   // Find the cuts that the kill above misses
   // These are a replaced entry (IERR_REPLACE) and a killed entry whose tag a retire record of
   // another scalar tag names, and the VCU sends neither. Their jobs and beats lose their valid
-  // bits in this cycle, so nothing of them is read or presented from the next cycle. Their slots
-  // are taken back a cycle late at the earliest, as holes, because rolling a tail back in this
-  // cycle would put the scalar-tag match back on the push.
+  // bits in this cycle, so nothing of them is read or presented from the next cycle. A replaced
+  // job's slot is closed in the same cycle (see below). Any other dropped job stays as a hole
+  // and is taken back from the next cycle.
   assign tag_drop = i_entry_cut & ~i_entry_free & ~tag_kill;
 
   // Apply the notices to the jobs
@@ -289,6 +316,12 @@ module avc_issue_operand
     end
   end
 
+  // Take the slots of the run, from its first slot up to the last slot
+  job_mask_t trim_run;
+
+  assign trim_run = trim_low ? ~fill_down(trim_stop_top) & job_below_last
+      : ~fill_down(trim_stop_top) | job_below_last;
+
   // Take the run's lap from the last slot, one lap back when it starts above the last slot
   assign job_last = job_tail_r - job_ptr_t'(1);
   assign trim_ptr = {job_last[JOB_PTR_W] ^ (!trim_low && !trim_stop_top[JOB_DEPTH-1]), trim_slot};
@@ -307,13 +340,87 @@ module avc_issue_operand
     end
   end
 
+  // Close one place of a dropped job behind the head
+  // The jobs from the head up to the place move one slot towards the young end and the head
+  // follows, so the tail, the push and the rollback are left alone. The place is the oldest hole
+  // behind the head while the youngest job is valid or, when there is none, the job that a
+  // replacing dispatch drops in this cycle, found by the dispatch-stage tag. Both are known from
+  // registers, so the drop itself only enables the move. A replaced job is closed at once because
+  // its replacement can need the slot in the same cycle. The move waits while a kill or a trim
+  // changes the ring, and the job then stays as a hole for a later cycle. A run of holes at the
+  // young end is left to the trim.
+  job_mask_t next_onehot;
+  job_mask_t next2_onehot;
+  job_mask_t free_above;
+  job_mask_t free_below;
+  job_mask_t free_above_under;
+  job_mask_t free_below_under;
+  job_mask_t hole_range;
+  job_mask_t drop_cand;
+  job_mask_t drop_fill;
+  job_mask_t drop_range;
+  job_mask_t close_move;
+  logic hole_middle;
+  logic close_hole;
+  logic close_drop;
+  logic close;
+  logic close_at_head;
+  logic close_next;
+
+  assign head_fill = {head_onehot_r[JOB_DEPTH-1], head_low_r};
+  assign next_onehot = rotate_up(head_onehot_r);
+  assign next2_onehot = rotate_up(next_onehot);
+
+  always_comb begin
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      drop_cand[j] = job_live_r[j] && job_r[j].tag == i_alloc_tag;
+    end
+  end
+
+  assign hole_middle = job_valid_r[job_last_slot]
+      && (job_inside_r & ~job_valid_r & ~head_onehot_r) != '0;
+
+  // Take the slots from the head up to the first hole, searched up from the head and then up
+  // from slot 0
+  assign free_above = ~job_valid_r & ~head_fill;
+  assign free_below = ~job_valid_r & head_fill & ~head_onehot_r;
+  assign free_above_under = fill_up(free_above << 1);
+  assign free_below_under = fill_up(free_below << 1);
+
+  assign hole_range = free_above != '0 ? ~head_fill & ~free_above_under
+      : ~head_fill | ~free_below_under;
+
+  // Take the slots from the head up to the replaced job
+  assign drop_fill = fill_down(drop_cand);
+  assign drop_range = (drop_cand & head_fill & ~head_onehot_r) != '0
+      ? ~head_fill | drop_fill : ~head_fill & drop_fill;
+
+  assign close_hole = hole_middle && !i_kill_valid;
+  assign close_drop = !hole_middle && drop_cand != '0 && tag_drop[i_alloc_tag] && !i_kill_valid
+      && !trim_hole && !head_hole;
+  assign close = close_hole || close_drop;
+  assign close_at_head = close_drop && (drop_cand & head_onehot_r) != '0;
+  assign close_next = hole_middle ? (~job_valid_r & next_onehot) != '0
+      : (drop_cand & next_onehot) != '0;
+  assign close_move = (hole_middle ? hole_range : drop_range) & {JOB_DEPTH{close}};
+
+  // Step the head past its job, past the closed place, or both
+  logic head_leave;
+  logic head_shift;
+  job_mask_t head_vacate;
+
+  assign head_leave = job_pop || close_at_head;
+  assign head_shift = close && !close_at_head;
+  assign head_vacate = head_onehot_r & {JOB_DEPTH{head_leave || head_shift}};
+
   // Push the new job
   // The full check ignores this cycle's pop, which keeps the read out of the push path.
   logic job_full;
   logic push;
   job_mask_t push_onehot;
 
-  assign job_full = job_count == job_ptr_t'(JOB_DEPTH) && !job_rollback && !job_trim;
+  assign job_full = job_count == job_ptr_t'(JOB_DEPTH) && !job_rollback && !job_trim && !head_hole
+      && !close;
   assign push = i_alloc_job_valid && !job_full;
 
   always_comb begin
@@ -331,20 +438,24 @@ module avc_issue_operand
   // head job, at the first slot of a hole run, or at the first slot of a killed run, and the
   // ring is never full then. The last case is taken whenever the slot behind the head is killed,
   // without the suffix check, which keeps that check off the copy. When the push lands elsewhere,
-  // that slot is a hole in the next cycle, and the copy of a hole is never read.
-  job_mask_t next_onehot;
+  // that slot is a hole in the next cycle, and the copy of a hole is never read. A closed place
+  // moves the head job with the head, and when the head job also leaves, the new head is the job
+  // behind it, or the one after that when the place was next to the head.
   issue_job_t next_job;
+  issue_job_t next2_job;
   logic next_kill;
   logic push_at_head;
   logic push_at_next;
+  logic push_at_next2;
+  issue_job_t head_job_shift;
   issue_job_t head_job_nxt;
 
-  assign next_onehot = {head_onehot_r[JOB_DEPTH-2:0], head_onehot_r[JOB_DEPTH-1]};
-
   always_comb begin
-    next_job = '0;
+    next_job  = '0;
+    next2_job = '0;
     for (int j = 0; j < JOB_DEPTH; j++) begin
       if (next_onehot[j]) next_job |= job_r[j];
+      if (next2_onehot[j]) next2_job |= job_r[j];
     end
   end
 
@@ -354,14 +465,17 @@ module avc_issue_operand
     push_at_head = i_alloc_job_valid && job_count == '0;
     push_at_next = i_alloc_job_valid && (next_kill || job_count == job_ptr_t'(1)
                                          || (trim_hole && (trim_start & next_onehot) != '0));
-    if (job_pop) begin
-      head_job_nxt = push_at_next ? i_alloc_job : next_job;
-    end else begin
-      head_job_nxt = push_at_head ? i_alloc_job : head_job_r;
-    end
+    push_at_next2 = i_alloc_job_valid && job_count == job_ptr_t'(2);
+    if (!job_pop) head_job_shift = head_job_r;
+    else if (close_next) head_job_shift = push_at_next2 ? i_alloc_job : next2_job;
+    else head_job_shift = next_job;
+    if (head_shift) head_job_nxt = head_job_shift;
+    else if (head_leave) head_job_nxt = push_at_next ? i_alloc_job : next_job;
+    else head_job_nxt = push_at_head ? i_alloc_job : head_job_r;
   end
 
   // Store the job payloads
+  // A slot takes the job below it when a place is closed, and the new job otherwise.
   for (genvar j = 0; j < JOB_DEPTH; j++) begin : g_job
     logic gclk;
     issue_job_t job_slot_r;
@@ -370,13 +484,13 @@ module avc_issue_operand
         .FLOPS(JOB_BITS)
     ) u_gate (
         .i_clk    (i_clk),
-        .i_enable (push_onehot[j]),
+        .i_enable (push_onehot[j] || close_move[j]),
         .i_test_en(i_test_en),
         .o_gclk   (gclk)
     );
 
     always_ff @(posedge gclk) begin
-      job_slot_r <= i_alloc_job;
+      job_slot_r <= close_move[j] ? job_r[(j+JOB_DEPTH-1)%JOB_DEPTH] : i_alloc_job;
     end
 
     assign job_r[j] = job_slot_r;
@@ -385,8 +499,36 @@ module avc_issue_operand
   // Update the job ring and the read position
   logic job_gclk;
   job_mask_t head_pop;
+  job_mask_t valid_kept;
+  job_mask_t live_kept;
+  job_mask_t valid_nxt;
+  job_mask_t live_nxt;
+  job_ptr_t head_step;
 
-  assign head_pop = head_onehot_r & {JOB_DEPTH{job_pop}};
+  assign head_pop = head_onehot_r & {JOB_DEPTH{head_leave}};
+  assign valid_kept = job_valid_r & ~job_kill & ~job_drop & ~head_pop;
+  assign live_kept = job_live_r & ~job_free & ~job_kill & ~job_drop & ~head_pop;
+  assign valid_nxt = (close_move & rotate_up(valid_kept)) | (~close_move & valid_kept & ~head_vacate)
+      | push_onehot;
+  assign live_nxt = (close_move & rotate_up(live_kept)) | (~close_move & live_kept & ~head_vacate)
+      | push_onehot;
+  assign head_step = job_ptr_t'(head_leave) + job_ptr_t'(head_shift);
+
+  // Follow the head's mask, which starts again from slot 0 when the head wraps
+  logic [JOB_DEPTH-2:0] next_low;
+  logic [JOB_DEPTH-2:0] next2_low;
+
+  assign next_low = next_onehot[JOB_DEPTH-2:0] | (next_onehot[0] ? '0 : head_low_r);
+  assign next2_low = next2_onehot[JOB_DEPTH-2:0] | (next2_onehot[0] ? '0 : next_low);
+
+  // Follow the slots inside the ring
+  job_mask_t head_gone;
+  job_mask_t tail_gone;
+  job_mask_t inside_nxt;
+
+  assign head_gone = head_vacate | (next_onehot & {JOB_DEPTH{head_leave && head_shift}});
+  assign tail_gone = job_rollback ? job_kill_rest : job_trim ? trim_run : '0;
+  assign inside_nxt = (job_inside_r & ~head_gone & ~tail_gone) | push_onehot;
 
   avc_clock_gate #(
       .FLOPS(JOB_CTRL_BITS)
@@ -401,6 +543,8 @@ module avc_issue_operand
     if (!i_rst_n) begin
       job_head_r <= '0;
       head_onehot_r <= job_mask_t'(1);
+      head_low_r <= (JOB_DEPTH - 1)'(1);
+      job_inside_r <= '0;
       head_job_r <= '0;
       job_tail_r <= '0;
       job_valid_r <= '0;
@@ -409,13 +553,20 @@ module avc_issue_operand
       index_started_r <= 1'b0;
       index_next_r <= '0;
     end else begin
-      job_head_r  <= job_head_r + job_ptr_t'(job_pop);
-      if (job_pop) head_onehot_r <= next_onehot;
+      job_head_r  <= job_head_r + head_step;
+      if (head_leave && head_shift) begin
+        head_onehot_r <= next2_onehot;
+        head_low_r <= next2_low;
+      end else if (head_leave || head_shift) begin
+        head_onehot_r <= next_onehot;
+        head_low_r <= next_low;
+      end
+      job_inside_r <= inside_nxt;
       head_job_r  <= head_job_nxt;
       job_tail_r  <= job_tail_cut + job_ptr_t'(push);
-      job_valid_r <= (job_valid_r & ~job_kill & ~job_drop & ~head_pop) | push_onehot;
-      job_live_r  <= (job_live_r & ~job_free & ~job_kill & ~job_drop & ~head_pop) | push_onehot;
-      if (job_pop) begin
+      job_valid_r <= valid_nxt;
+      job_live_r  <= live_nxt;
+      if (head_leave) begin
         mask_done_r <= 1'b0;
         index_started_r <= 1'b0;
       end else if (read && read_mask) begin
@@ -648,6 +799,9 @@ module avc_issue_operand
         end
       end
     end
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      if (close_move[j]) job_gen_r[j] <= job_gen_r[(j+JOB_DEPTH-1)%JOB_DEPTH];
+    end
     if (push) job_gen_r[push_slot] <= tag_gen_r[i_alloc_job.tag] + gen_t'(1);
     if (read) flight_gen_r <= job_gen_r[job_head_slot];
     if (beat_write) beat_gen_r[write_slot] <= flight_gen_r;
@@ -675,8 +829,35 @@ module avc_issue_operand
     end
   end
 
-  // Find the live tags and the slots inside each ring
+  // Find the place being closed
+  job_mask_t hole_place;
+  job_mask_t close_place;
+
+  assign hole_place = free_above != '0 ? free_above & ~free_above_under
+      : free_below & ~free_below_under;
+  assign close_place = hole_middle ? hole_place : drop_cand;
+
+  // Find the job slots inside the ring and a valid job younger than the place being closed
   job_mask_t job_inside;
+  logic valid_behind_place;
+
+  always_comb begin
+    job_slot_t place_offset;
+    place_offset = '0;
+    valid_behind_place = 1'b0;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      job_slot_t job_offset;
+      job_offset = job_slot_t'(j) - job_head_slot;
+      job_inside[j] = job_ptr_t'(job_offset) < job_count;
+      if (close_place[j]) place_offset |= job_offset;
+    end
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      if (job_inside[j] && job_valid_r[j] && job_slot_t'(j) - job_head_slot > place_offset)
+        valid_behind_place = 1'b1;
+    end
+  end
+
+  // Find the live tags and the beat slots inside the ring
   beat_mask_t beat_inside;
   logic [NUM_ENTRIES-1:0] live_tags;
   logic live_tag_twice;
@@ -685,9 +866,6 @@ module avc_issue_operand
     live_tags = '0;
     live_tag_twice = 1'b0;
     for (int j = 0; j < JOB_DEPTH; j++) begin
-      job_slot_t job_offset;
-      job_offset = job_slot_t'(j) - job_head_slot;
-      job_inside[j] = job_ptr_t'(job_offset) < job_count;
       if (job_valid_r[j] && job_live_r[j]) begin
         if (live_tags[job_r[j].tag]) live_tag_twice = 1'b1;
         live_tags[job_r[j].tag] = 1'b1;
@@ -737,7 +915,8 @@ module avc_issue_operand
 
   a_job_slots_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (job_valid_r & ~job_inside) == '0 && (job_live_r & ~job_valid_r) == '0);
+      job_inside_r == job_inside && (job_valid_r & ~job_inside) == '0
+      && (job_live_r & ~job_valid_r) == '0);
 
   a_one_live_job_per_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !live_tag_twice);
@@ -755,11 +934,23 @@ module avc_issue_operand
 
   a_push_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> !job_valid_r[push_slot] || job_kill[push_slot]);
+      push |-> !job_valid_r[push_slot] || job_kill[push_slot] || head_vacate[push_slot]);
+
+  a_push_not_moved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_onehot & close_move) == '0);
+
+  a_close_dropped_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close |-> $onehot(close_place) && (close_place & job_inside) != '0
+      && (close_place & (~job_valid_r | job_drop)) != '0);
+
+  a_close_hole_in_middle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_hole |-> (close_place & head_onehot_r) == '0 && valid_behind_place);
 
   a_head_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_onehot_r == job_mask_t'(1) << job_head_slot);
+      head_onehot_r == job_mask_t'(1) << job_head_slot && head_fill == fill_down(head_onehot_r));
 
   a_push_at_head_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -767,8 +958,17 @@ module avc_issue_operand
 
   a_push_at_next_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_pop |-> push_at_next == ((push_onehot & next_onehot) != '0)
+      head_leave && !head_shift |-> push_at_next == ((push_onehot & next_onehot) != '0)
       || push_at_next && next_kill && (push_onehot & next_onehot) == '0);
+
+  a_push_at_next2_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_leave && head_shift && close_next |-> push_at_next2 == ((push_onehot & next2_onehot) != '0));
+
+  a_push_past_shifted_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_shift && !(head_leave && close_next)
+      |-> (push_onehot & (head_leave ? next2_onehot : next_onehot)) == '0);
 
   a_head_job_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
