@@ -641,6 +641,13 @@ class issue_ref_model;
         issue_instr instr = find(vcu_tag_t'(tag), cycle, 1'b1);
         if (instr != null) instr.kill_cycle = cycle;
         else if (!strays_allowed) sb.fail($sformatf("model: kill of tag %0d, which has no instruction", tag));
+
+        // A record of another scalar tag frees nothing, so the broadcast also names the old
+        // instruction of a staged tag unless this cycle's record freed it
+        foreach (instrs[i])
+          if (instrs[i] != instr && instrs[i].tag == tag && instrs[i].joined && !instrs[i].dead(cycle)
+              && instrs[i].free_cycle != cycle)
+            instrs[i].kill_cycle = cycle;
       end
   endfunction
 
