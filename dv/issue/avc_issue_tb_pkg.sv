@@ -25,5 +25,6 @@ package avc_issue_tb_pkg;
   `include "issue_ring_tests.svh"
   `include "issue_drop_tests.svh"
   `include "issue_replace_tests.svh"
+  `include "issue_hole_tests.svh"
 
 endpackage
