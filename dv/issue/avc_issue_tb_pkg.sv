@@ -26,5 +26,6 @@ package avc_issue_tb_pkg;
   `include "issue_drop_tests.svh"
   `include "issue_replace_tests.svh"
   `include "issue_depth_tests.svh"
+  `include "issue_hole_tests.svh"
 
 endpackage
