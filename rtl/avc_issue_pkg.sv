@@ -251,29 +251,36 @@ package avc_issue_pkg;
   endfunction
 
   // Lanes of one step
+  // The span is formed once for each element width and once for mask bits, each by a constant
+  // shift, and an operand's width only selects among them. This keeps the shifter and the width
+  // select off the span's carry chain.
   function automatic logic [NUM_LANES-1:0] step_lanes(issue_shape_t shape, logic [GROUP_W-1:0] group,
                                                       logic first);
     logic [ELEM_W-1:0] lo;
     logic [VL_W-1:0] end_elem;
+    logic [NUM_LANES-1:0] width_lanes[4];
+    logic [NUM_LANES-1:0] mask_lanes;
     logic [NUM_LANES-1:0] lanes;
     lo = step_elem_lo(shape, group);
     end_elem = step_elem_end(shape, group);
+    for (int w = 0; w < 4; w++) width_lanes[w] = span_lanes(lo, end_elem, 3'(3 + w));
+    mask_lanes = span_lanes(lo, end_elem, 3'd0);
     lanes = '0;
     case (shape.dst.kind)
-      DST_STEP: lanes |= span_lanes(lo, end_elem, 3'(3 + int'(shape.dst.eew)));
-      DST_MASK: lanes |= span_lanes(lo, end_elem, 3'd0);
+      DST_STEP: lanes |= width_lanes[shape.dst.eew];
+      DST_MASK: lanes |= mask_lanes;
       DST_END:  lanes[0] = 1'b1;
       default:  lanes = lanes;
     endcase
     for (int s = 0; s < NUM_SRCS; s++) begin
       case (shape.src[s].kind)
-        SRC_STEP, SRC_HALF, SRC_DOUBLE: lanes |= span_lanes(lo, end_elem, 3'(3 + int'(shape.src[s].eew)));
+        SRC_STEP, SRC_HALF, SRC_DOUBLE: lanes |= width_lanes[shape.src[s].eew];
         SRC_WHOLE: lanes = '1;
         SRC_FIRST: lanes[0] = lanes[0] | first;
         default:   lanes = lanes;
       endcase
     end
-    if (shape.masked) lanes |= span_lanes(lo, end_elem, 3'd0);
+    if (shape.masked) lanes |= mask_lanes;
     if (shape.fu == FU_PERM) lanes = '1;
     return lanes;
   endfunction
