@@ -46,7 +46,7 @@ module avc_issue_operand
   localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int JOB_BITS = $bits(issue_job_t);
   localparam int BEAT_BITS = $bits(avc_mau_pkg::mau_operand_t);
-  localparam int JOB_CTRL_BITS = 5 * JOB_DEPTH - 1 + 2 * (JOB_PTR_W + 1) + JOB_BITS + 2 + GROUP_W;
+  localparam int JOB_CTRL_BITS = 4 * JOB_DEPTH - 1 + 2 * (JOB_PTR_W + 1) + JOB_BITS + 2 + GROUP_W;
   localparam int BEAT_CTRL_BITS = 2 * BEAT_DEPTH + BEAT_SLOT_W + BEAT_COUNT_W + 2 + TAG_W;
 
   // Ring pointers
@@ -65,15 +65,13 @@ module avc_issue_operand
   end
 
   // Job ring
-  // The head is also kept one-hot and as a mask of the slots at and below it, the slots from the
-  // head to the tail are kept as a mask, and the head job's payload is copied into its own
-  // register, so the read, the board's hold and the search for holes start from registers and
-  // not from a 32-way select or a pointer compare.
+  // The head is also kept one-hot and as a mask of the slots at and below it, and the head job's
+  // payload is copied into its own register, so the read, the board's hold and the search for
+  // holes start from registers and not from a 32-way select or a pointer compare.
   job_ptr_t job_head_r;
   job_mask_t head_onehot_r;
   logic [JOB_DEPTH-2:0] head_low_r;
   job_mask_t head_fill;
-  job_mask_t job_inside_r;
   issue_job_t head_job_r;
   job_ptr_t job_tail_r;
   job_mask_t job_valid_r;
@@ -316,12 +314,6 @@ module avc_issue_operand
     end
   end
 
-  // Take the slots of the run, from its first slot up to the last slot
-  job_mask_t trim_run;
-
-  assign trim_run = trim_low ? ~fill_down(trim_stop_top) & job_below_last
-      : ~fill_down(trim_stop_top) | job_below_last;
-
   // Take the run's lap from the last slot, one lap back when it starts above the last slot
   assign job_last = job_tail_r - job_ptr_t'(1);
   assign trim_ptr = {job_last[JOB_PTR_W] ^ (!trim_low && !trim_stop_top[JOB_DEPTH-1]), trim_slot};
@@ -377,11 +369,9 @@ module avc_issue_operand
     end
   end
 
-  assign hole_middle = job_valid_r[job_last_slot]
-      && (job_inside_r & ~job_valid_r & ~head_onehot_r) != '0;
-
-  // Take the slots from the head up to the first hole, searched up from the head and then up
-  // from slot 0
+  // Take the slots from the head up to the first slot without a valid job, searched up from the
+  // head and then up from slot 0
+  // That slot is a hole in the middle when the youngest job is valid and lies beyond it.
   assign free_above = ~job_valid_r & ~head_fill;
   assign free_below = ~job_valid_r & head_fill & ~head_onehot_r;
   assign free_above_under = fill_up(free_above << 1);
@@ -389,6 +379,8 @@ module avc_issue_operand
 
   assign hole_range = free_above != '0 ? ~head_fill & ~free_above_under
       : ~head_fill | ~free_below_under;
+  assign hole_middle = job_count > job_ptr_t'(1) && job_valid_r[job_last_slot]
+      && !hole_range[job_last_slot];
 
   // Take the slots from the head up to the replaced job
   assign drop_fill = fill_down(drop_cand);
@@ -521,15 +513,6 @@ module avc_issue_operand
   assign next_low = next_onehot[JOB_DEPTH-2:0] | (next_onehot[0] ? '0 : head_low_r);
   assign next2_low = next2_onehot[JOB_DEPTH-2:0] | (next2_onehot[0] ? '0 : next_low);
 
-  // Follow the slots inside the ring
-  job_mask_t head_gone;
-  job_mask_t tail_gone;
-  job_mask_t inside_nxt;
-
-  assign head_gone = head_vacate | (next_onehot & {JOB_DEPTH{head_leave && head_shift}});
-  assign tail_gone = job_rollback ? job_kill_rest : job_trim ? trim_run : '0;
-  assign inside_nxt = (job_inside_r & ~head_gone & ~tail_gone) | push_onehot;
-
   avc_clock_gate #(
       .FLOPS(JOB_CTRL_BITS)
   ) u_job_gate (
@@ -544,7 +527,6 @@ module avc_issue_operand
       job_head_r <= '0;
       head_onehot_r <= job_mask_t'(1);
       head_low_r <= (JOB_DEPTH - 1)'(1);
-      job_inside_r <= '0;
       head_job_r <= '0;
       job_tail_r <= '0;
       job_valid_r <= '0;
@@ -561,7 +543,6 @@ module avc_issue_operand
         head_onehot_r <= next_onehot;
         head_low_r <= next_low;
       end
-      job_inside_r <= inside_nxt;
       head_job_r  <= head_job_nxt;
       job_tail_r  <= job_tail_cut + job_ptr_t'(push);
       job_valid_r <= valid_nxt;
@@ -915,7 +896,7 @@ module avc_issue_operand
 
   a_job_slots_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_inside_r == job_inside && (job_valid_r & ~job_inside) == '0
+      (job_valid_r & ~job_inside) == '0
       && (job_live_r & ~job_valid_r) == '0);
 
   a_one_live_job_per_tag :
