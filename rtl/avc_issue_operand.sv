@@ -439,7 +439,8 @@ module avc_issue_operand
   logic push_at_head;
   logic push_at_next;
   logic push_at_next2;
-  issue_job_t head_job_shift;
+  issue_job_t head_job_popped;
+  issue_job_t head_job_kept;
   issue_job_t head_job_nxt;
 
   always_comb begin
@@ -458,12 +459,13 @@ module avc_issue_operand
     push_at_next = i_alloc_job_valid && (next_kill || job_count == job_ptr_t'(1)
                                          || (trim_hole && (trim_start & next_onehot) != '0));
     push_at_next2 = i_alloc_job_valid && job_count == job_ptr_t'(2);
-    if (!job_pop) head_job_shift = head_job_r;
-    else if (close_next) head_job_shift = push_at_next2 ? i_alloc_job : next2_job;
-    else head_job_shift = next_job;
-    if (head_shift) head_job_nxt = head_job_shift;
-    else if (head_leave) head_job_nxt = push_at_next ? i_alloc_job : next_job;
-    else head_job_nxt = push_at_head ? i_alloc_job : head_job_r;
+    if (head_shift && close_next) head_job_popped = push_at_next2 ? i_alloc_job : next2_job;
+    else if (push_at_next && !head_shift) head_job_popped = i_alloc_job;
+    else head_job_popped = next_job;
+    if (head_shift) head_job_kept = head_job_r;
+    else if (close_at_head) head_job_kept = push_at_next ? i_alloc_job : next_job;
+    else head_job_kept = push_at_head ? i_alloc_job : head_job_r;
+    head_job_nxt = job_pop ? head_job_popped : head_job_kept;
   end
 
   // Store the job payloads
