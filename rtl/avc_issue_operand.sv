@@ -338,9 +338,9 @@ module avc_issue_operand
   // behind the head while the youngest job is valid or, when there is none, the job that a
   // replacing dispatch drops in this cycle, found by the dispatch-stage tag. Both are known from
   // registers, so the drop itself only enables the move. A replaced job is closed at once because
-  // its replacement can need the slot in the same cycle. The move waits while a kill or a trim
-  // changes the ring, and the job then stays as a hole for a later cycle. A run of holes at the
-  // young end is left to the trim.
+  // its replacement can need the slot in the same cycle, unless a kill, a trim or a hole at the
+  // head changes the ring, and it then stays as a hole for a later cycle. A hole waits only for a
+  // kill, and a run of holes at the young end is left to the trim.
   job_mask_t next_onehot;
   job_mask_t next2_onehot;
   job_mask_t free_above;
