@@ -134,9 +134,9 @@ module avc_issue_operand
 
   // Match the kill broadcast and the retire record by VCU tag
   // The kill is taken from the ports rather than from the table's cut, so the retire record's
-  // scalar-tag match stays off the ring pointers and the push. Only live jobs are killed, and a
-  // tag that the retire record names in the same cycle is freed and not killed, because a kill
-  // in that cycle names the instruction in the dispatch stage.
+  // scalar-tag match stays off the rollback. Only live jobs are killed, and a tag that the
+  // retire record names in the same cycle is freed and not killed, because a kill in that cycle
+  // names the instruction in the dispatch stage.
   logic [NUM_ENTRIES-1:0] tag_kill;
   logic [NUM_ENTRIES-1:0] tag_drop;
 
@@ -149,9 +149,9 @@ module avc_issue_operand
   // Find the cuts that the kill above misses
   // These are a replaced entry (IERR_REPLACE) and a killed entry whose tag a retire record of
   // another scalar tag names, and the VCU sends neither. Their jobs and beats lose their valid
-  // bits in this cycle, so nothing of them is read or presented from the next cycle. A replaced
-  // job's slot is closed in the same cycle (see below). Any other dropped job stays as a hole
-  // and is taken back from the next cycle.
+  // bits in this cycle, so nothing of them is read or presented from the next cycle. Their slots
+  // are closed in the same cycle when they can be (see below), and any other stays as a hole and
+  // is taken back from the next cycle.
   assign tag_drop = i_entry_cut & ~i_entry_free & ~tag_kill;
 
   // Apply the notices to the jobs
@@ -238,7 +238,7 @@ module avc_issue_operand
   assign o_read_reg = read_reg;
 
   // Pop the head job after its last read, or when it is a hole or killed
-  // A dropped head job stays for one more cycle as a hole.
+  // A dropped head job that is not closed at once stays for one more cycle as a hole.
   logic head_free;
   logic head_kill;
   logic head_drop;
@@ -338,9 +338,9 @@ module avc_issue_operand
   // behind the head while the youngest job is valid or, when there is none, the job that a
   // replacing dispatch drops in this cycle, found by the dispatch-stage tag. Both are known from
   // registers, so the drop itself only enables the move. A replaced job is closed at once because
-  // its replacement can need the slot in the same cycle, unless a kill, a trim or a hole at the
-  // head changes the ring, and it then stays as a hole for a later cycle. A hole waits only for a
-  // kill, and a run of holes at the young end is left to the trim.
+  // its replacement can need the slot in the same cycle, unless a kill of a job, a trim or a hole
+  // at the head changes the ring, and it then stays as a hole for a later cycle. A hole waits
+  // only for a kill of a job, and a run of holes at the young end is left to the trim.
   job_mask_t next_onehot;
   job_mask_t next2_onehot;
   job_mask_t free_above;
@@ -352,6 +352,8 @@ module avc_issue_operand
   job_mask_t drop_fill;
   job_mask_t drop_range;
   job_mask_t close_move;
+  logic [NUM_ENTRIES-1:0] live_job_tags;
+  logic job_killed;
   logic hole_middle;
   logic close_hole;
   logic close_drop;
@@ -364,10 +366,15 @@ module avc_issue_operand
   assign next2_onehot = rotate_up(next_onehot);
 
   always_comb begin
+    live_job_tags = '0;
     for (int j = 0; j < JOB_DEPTH; j++) begin
       drop_cand[j] = job_live_r[j] && job_r[j].tag == i_alloc_tag;
+      if (job_live_r[j]) live_job_tags[job_r[j].tag] = 1'b1;
     end
   end
+
+  // Find a kill that names a job in the ring
+  assign job_killed = (tag_kill & live_job_tags) != '0;
 
   // Take the slots from the head up to the first slot without a valid job, searched up from the
   // head and then up from slot 0
@@ -387,8 +394,8 @@ module avc_issue_operand
   assign drop_range = (drop_cand & head_fill & ~head_onehot_r) != '0
       ? ~head_fill | drop_fill : ~head_fill & drop_fill;
 
-  assign close_hole = hole_middle && !i_kill_valid;
-  assign close_drop = !hole_middle && drop_cand != '0 && tag_drop[i_alloc_tag] && !i_kill_valid
+  assign close_hole = hole_middle && !job_killed;
+  assign close_drop = !hole_middle && drop_cand != '0 && tag_drop[i_alloc_tag] && !job_killed
       && !trim_hole && !head_hole;
   assign close = close_hole || close_drop;
   assign close_at_head = close_drop && (drop_cand & head_onehot_r) != '0;
