@@ -376,6 +376,262 @@ class issue_hole_replace_owing_test extends issue_hole_test;
   endfunction
 endclass
 
+// The rounds of hole_replace_owing with a kill broadcast in the replacement cycle that names only
+// tags with no instruction in the block, and rounds in which a memory instruction that owes reads
+// joins a ring whose JOB_DEPTH places are taken, one of them by a job dropped one to five cycles
+// before, with such a kill in its join cycle. The dropping dispatch owes no reads, or it owes reads
+// and joins in the drop cycle. The kill is ignored, so the joining instruction finds JOB_DEPTH - 1
+// owing and its reads must be made. Every tag left free at that point belongs to a job that retired
+// with its reads owed, whose reads must go on as well.
+class issue_hole_replace_stray_kill_test extends issue_hole_replace_owing_test;
+  `issue_register_test(issue_hole_replace_stray_kill_test, "hole_replace_stray_kill")
+
+  localparam int TRIES = 4;
+
+  // Stray kill due in the join cycle of a replacing dispatch, or of one chosen instruction
+  bit kill_on_replace;
+  issue_instr kill_for;
+  issue_instr kill_joiner;
+  int kill_cycle = -1;
+  logic [NUM_ENTRIES-1:0] kill_mask;
+  bit kill_sent;
+
+  string replacer_names[2] = '{"an ALU instruction", "a memory instruction"};
+  bit [JOB_DEPTH-1:0] replace_positions[3];
+  bit [JOB_DEPTH-1:0] join_positions[2][3];
+  bit [JOB_DEPTH-1:0] late_positions[3];
+  int replace_kills;
+  int join_kills;
+  int retries;
+  int joins_refused[3];
+
+  virtual task run(issue_env env);
+    for (int where = 0; where < 3; where++)
+      for (int pos = 0; pos < JOB_DEPTH; pos++) begin
+        replace_round(env, pos, where);
+        join_round(env, pos, where, 0, 1'b0);
+        join_round(env, pos, where, 0, 1'b1);
+        join_round(env, pos, where, urange(1, 4), chance(50));
+      end
+    restart(env);
+    env.wait_idle();
+  endtask
+
+  // Run a round of hole_replace_owing, and run it again when its kept jobs leave no tag free for the kill
+  task replace_round(issue_env env, int pos, int where);
+    for (int tries = 0; tries < TRIES; tries++) begin
+      kill_sent = 1'b0;
+      kill_on_replace = 1'b1;
+      one_round(env, pos, where);
+      kill_on_replace = 1'b0;
+      if (kill_sent) begin
+        replace_positions[where][pos] = 1'b1;
+        return;
+      end
+      retries++;
+      $display("cycle %0d: round %0d sent no kill, so it is run again", env.cycle, rounds);
+    end
+  endtask
+
+  // Fill the ring with owed jobs that owe reads, those retired with their reads owed first and then
+  // those kept in the block, with the kept job at victim_index on ring position pos
+  task fill_owing(issue_env env, int pos, int owed, int kept, int victim_index, ref issue_instr kept_jobs[$]);
+    int retired = owed - kept;
+    int prefix = ((pos - BEAT_DEPTH - retired - victim_index) % JOB_DEPTH + JOB_DEPTH) % JOB_DEPTH;
+    set_position(env, prefix + urange(0, 1) * JOB_DEPTH);
+    fill_beats(env);
+
+    // Jobs that retire with reads owed
+    for (int i = 0; i < retired; i++) void'(send_job(env, "retires with reads owed"));
+    foreach (jobs[i]) env.wait_done(jobs[i]);
+
+    // Jobs kept in the block
+    env.vcu.retire_hold_until = HOLD_FOREVER;
+    for (int i = 0; i < kept; i++) kept_jobs.push_back(send_job(env, "kept in the block"));
+    env.wait_dispatched(kept_jobs[$]);
+    env.wait_cycles(urange(3, 6));
+    env.sb.check(owed_jobs(env) == owed,
+                 $sformatf("round %0d: %0d instructions owe reads before the replacement, want %0d", rounds,
+                           owed_jobs(env), owed));
+  endtask
+
+  // Drop a kept job by a replacing dispatch, and let a new job join gap + 1 cycles after the drop.
+  // A replacing dispatch that owes reads takes the dropped job's share of JOB_DEPTH, so one job
+  // fewer is owed before it.
+  task join_round(issue_env env, int pos, int where, int gap, bit owing_replacer);
+    int kept = where == 1 ? urange(3, NUM_ENTRIES - 2) : urange(1, NUM_ENTRIES - 2);
+    int victim_index = where == 0 ? 0 : where == 2 ? kept - 1 : urange(1, kept - 2);
+    int owed = owing_replacer ? JOB_DEPTH - 1 : JOB_DEPTH;
+    bit foreign = chance(30);
+    string what = $sformatf("join %0d cycles after the drop of %s of %0d kept by %s, ring position %0d, %0d retired%s",
+                            gap + 1, where_names[where], kept, replacer_names[owing_replacer], pos, owed - kept,
+                            foreign ? ", record of another scalar tag" : "");
+    issue_instr kept_jobs[$];
+    issue_instr victim;
+    issue_instr replacer;
+    issue_instr joiner = make_job(chance(40));
+    bit replaced;
+    bit ok;
+
+    rounds++;
+    restart(env);
+    $display("cycle %0d: round %0d: %s", env.cycle, rounds, what);
+    fill_owing(env, pos, owed, kept, victim_index, kept_jobs);
+
+    // Leave a hole in the ring, and queue the joining job gap cycles after the replacing dispatch,
+    // so that with no gap it is dispatched in the replacement cycle
+    victim = kept_jobs[victim_index];
+    if (owing_replacer) replacer = make_job(chance(40));
+    else begin
+      replacer = make(FU_ALU, EEW_32, 8);
+      dst(replacer, DST_STEP, pick_dst(1), 0, EEW_32);
+      src(replacer, 0, SRC_STEP, pick_dst(1), 0, EEW_32);
+    end
+    kill_sent = 1'b0;
+    fork
+      begin
+        replace(env, victim, replacer, foreign, ok);
+        replaced = 1'b1;
+      end
+      begin
+        while (replacer.dispatch_cycle == NEVER && !replaced) env.wait_cycles(1);
+        if (replacer.dispatch_cycle < NEVER) begin
+          env.wait_cycles(gap);
+          kill_for = joiner;
+          void'(send(env, joiner, "joins the full ring"));
+          jobs.push_back(joiner);
+        end
+      end
+    join
+    if (!ok) begin
+      kill_for = null;
+      $asserton(0, tb_issue.dut);
+      finish_round(env, what);
+      return;
+    end
+
+    // Join with a stray kill in the join cycle
+    wait_joined(env, joiner);
+    kill_for = null;
+    env.sb.check(joiner.dispatch_cycle == replacer.dispatch_cycle + gap + 1,
+                 $sformatf("round %0d: %s dispatched in cycle %0d, want %0d", rounds, joiner.name(),
+                           joiner.dispatch_cycle, replacer.dispatch_cycle + gap + 1));
+    if (!kill_sent)
+      env.sb.fail($sformatf("round %0d: no tag free for a kill in the join cycle of %s", rounds, joiner.name()));
+    else if (gap > 0) late_positions[where][pos] = 1'b1;
+    else join_positions[owing_replacer][where][pos] = 1'b1;
+    env.sb.check(!joiner.overflow, $sformatf("model: %s finds the job depth full", joiner.name()));
+    env.wait_cycles(4);
+    $asserton(0, tb_issue.dut);
+    if (env.seen_errors[IERR_JOB_OVERFLOW] === 1'b1) begin
+      joins_refused[gap > 0 ? 2 : int'(owing_replacer)]++;
+      env.sb.fail($sformatf("round %0d: IERR_JOB_OVERFLOW set after %s joined behind the hole of %s", rounds,
+                            joiner.name(), victim.name()));
+    end
+    env.sb.check(env.seen_errors[IERR_REPLACE] === 1'b1, $sformatf("round %0d: IERR_REPLACE not set", rounds));
+    finish_round(env, what);
+  endtask
+
+  // Tags with no instruction in the block, none of them dispatched or retired in this cycle
+  function void free_tags(issue_env env, issue_in_t in, ref int tags[$]);
+    tags.delete();
+    for (int tag = 0; tag < NUM_ENTRIES; tag++) begin
+      bit busy = env.vcu.tag_busy(tag) || (in.disp_valid && int'(in.disp.tag) == tag)
+          || (in.ret_valid && int'(in.ret.tag) == tag);
+      foreach (env.refm.instrs[i])
+        if (int'(env.refm.instrs[i].tag) == tag && !env.refm.instrs[i].dead(env.cycle)) busy = 1'b1;
+      if (!busy) tags.push_back(tag);
+    end
+  endfunction
+
+  // The staged instruction replaces one still in the block
+  function bit replacing(issue_env env, issue_instr staged);
+    foreach (env.refm.instrs[i])
+      if (env.refm.instrs[i] != staged && env.refm.instrs[i].tag == staged.tag
+          && env.refm.instrs[i].order < staged.order && !env.refm.instrs[i].dead(env.cycle))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Kill one free tag, or every free tag, in the join cycle
+  virtual function void drive(issue_env env, ref issue_in_t in);
+    issue_instr staged = env.vcu.last_dispatched;
+    int tags[$];
+    string text = "";
+    super.drive(env, in);
+    if (staged == null || staged.dispatch_cycle != env.cycle - 1) return;
+    if (!(staged == kill_for || (kill_on_replace && replacing(env, staged)))) return;
+    free_tags(env, in, tags);
+    if (tags.size() == 0) begin
+      $display("cycle %0d: no tag free for a kill as %s joins", env.cycle, staged.name());
+      return;
+    end
+    if (in.kill_valid) begin
+      $display("cycle %0d: a kill of the VCU is due as %s joins, so no stray kill", env.cycle, staged.name());
+      return;
+    end
+    kill_mask = '0;
+    if (chance(60)) kill_mask[tags[urange(0, tags.size() - 1)]] = 1'b1;
+    else foreach (tags[i]) kill_mask[tags[i]] = 1'b1;
+    in.kill_valid = 1'b1;
+    in.kill_mask = kill_mask;
+    env.refm.strays_allowed = 1'b1;
+    kill_cycle = env.cycle;
+    kill_joiner = staged;
+    kill_sent = 1'b1;
+    if (staged == kill_for) join_kills++;
+    else replace_kills++;
+    foreach (tags[i])
+      if (kill_mask[tags[i]]) begin
+        int owing = 0;
+        foreach (env.refm.jobs[k])
+          if (int'(env.refm.jobs[k].tag) == tags[i] && owes(env.refm.jobs[k])) owing++;
+        text = {text, $sformatf(" %0d (%0d retired jobs owe reads)", tags[i], owing)};
+      end
+    $display("cycle %0d: kill of free tags%s as %s joins", env.cycle, text, staged.name());
+  endfunction
+
+  // Check that the model drops nothing for the kill and that the joining instruction finds JOB_DEPTH - 1 owing
+  virtual function void observe(issue_env env, issue_in_t in, issue_out_t out);
+    super.observe(env, in, out);
+    if (kill_cycle != env.cycle) return;
+    env.refm.strays_allowed = 1'b0;
+    foreach (env.refm.instrs[i])
+      if (kill_mask[env.refm.instrs[i].tag] && env.refm.instrs[i].kill_cycle == env.cycle)
+        env.sb.fail($sformatf("model: the kill of a free tag killed %s", env.refm.instrs[i].name()));
+    env.sb.check(kill_joiner.joined && kill_joiner.kill_cycle == NEVER,
+                 $sformatf("model: %s did not join in the cycle of the kill (%s)", kill_joiner.name(),
+                           env.refm.fate(kill_joiner)));
+    env.sb.check(owed_jobs(env) - int'(owes(kill_joiner)) == JOB_DEPTH - 1,
+                 $sformatf("model: %0d instructions owe reads besides %s, want %0d",
+                           owed_jobs(env) - int'(owes(kill_joiner)), kill_joiner.name(), JOB_DEPTH - 1));
+    $display("cycle %0d: %s joins with %0d instructions owing reads besides it%s", env.cycle, kill_joiner.name(),
+             owed_jobs(env) - int'(owes(kill_joiner)), kill_joiner.overflow ? ", refused for the job depth" : "");
+  endfunction
+
+  virtual function void final_check(issue_env env);
+    super.final_check(env);
+    $display("stray kills in the replacement cycle: %0d, in the join cycle: %0d, rounds run again: %0d",
+             replace_kills, join_kills, retries);
+    $display("join rounds with IERR_JOB_OVERFLOW set, in the cycle after a drop by %s: %0d, by %s: %0d, later: %0d",
+             replacer_names[0], joins_refused[0], replacer_names[1], joins_refused[1], joins_refused[2]);
+    foreach (replace_positions[w]) begin
+      $display("ring positions of %s victims with a stray kill: replacement %b, next join %b and %b, later join %b",
+               where_names[w], replace_positions[w], join_positions[0][w], join_positions[1][w], late_positions[w]);
+      env.sb.check(replace_positions[w] == '1,
+                   $sformatf("%s victims missed a stray kill in the replacement cycle at ring positions %b",
+                             where_names[w], ~replace_positions[w]));
+      foreach (join_positions[k])
+        env.sb.check(join_positions[k][w] == '1,
+                     $sformatf("%s victims missed a stray kill in the cycle after a drop by %s at ring positions %b",
+                               where_names[w], replacer_names[k], ~join_positions[k][w]));
+      env.sb.check(late_positions[w] == '1,
+                   $sformatf("%s victims missed a stray kill in a later join cycle at ring positions %b",
+                             where_names[w], ~late_positions[w]));
+    end
+  endfunction
+endclass
+
 // Retired jobs owe reads, and the VCU is full of younger jobs that owe reads too. The VCU retires
 // its head and dispatches into the head's slot in the same cycle, then kills the new instruction in
 // its dispatch stage, while the head's retire record arrives with another scalar tag. The record
