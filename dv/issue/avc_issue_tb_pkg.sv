@@ -27,5 +27,6 @@ package avc_issue_tb_pkg;
   `include "issue_replace_tests.svh"
   `include "issue_depth_tests.svh"
   `include "issue_hole_tests.svh"
+  `include "issue_stray_kill_tests.svh"
 
 endpackage
