@@ -362,12 +362,29 @@ counts as holding its entry until the beats ahead of it have left.
      - ``ring_young_drop``, ``ring_young_drop_ready``, ``replace_youngest``,
        ``replace_middle``, ``replace_runs``, ``replace_throttle``,
        ``replace_full_tail``, ``replace_full_middle``, ``random_drops``,
-       ``random_drops_full``
+       ``random_drops_full``, ``hole_replace_owing``,
+       ``hole_replace_stray_kill``, ``hole_stray_kill``, ``hole_long_hold``,
+       ``ring_stray_kill``, ``depth_replace_storm``, ``depth_hole_wait``
      - Memory instructions that owe reads behind a held or slow operand port,
        dropped by replacing dispatches with no retire record or with a record
-       of another scalar tag, singly, in runs and next to kills, at every
-       position of the job ring, with new memory instructions right behind
-       the drops and while the ring wraps, up to the job depth
+       of another scalar tag, or by a kill of the dispatch into their slot
+       with a record of another scalar tag, singly, in runs and next to
+       kills, at every position of the job ring, with new memory
+       instructions right behind the drops and while the ring wraps. Kills
+       of the youngest one to four owing instructions beside a retire record
+       of the oldest killed one's tag and another scalar tag, which names no
+       instruction, at every ring position over two laps. New
+       instructions fill the ring up to the job depth, which dropped
+       instructions must not count towards, also when the replacing dispatch
+       owes reads itself, when a kill of a free tag comes in the replacement
+       or joining cycle, and when drops go on far past the job depth while
+       reads are blocked. The wait of a read behind runs of 4 to 16 dropped
+       instructions is printed.
+   * - Job depth at a last read
+     - ``depth_last_read``
+     - A memory instruction that joins in the cycle of the oldest owing
+       instruction's last read, one cycle earlier and one later, with
+       ``JOB_DEPTH`` instructions owing reads
    * - Figures
      - ``fig_stream``, ``fig_dispatch``, ``fig_completion``, ``fig_war``,
        ``fig_kill``, ``power_idle``
@@ -623,18 +640,22 @@ copy with a deliberate test bug, the reset value of the walk's ``busy_r``
 changed to 1, for which the base case fails on the outputs in the cycle after
 reset.
 
-The lane issue block's 30 rows were drawn with ``mutate.py draw`` across its
-six files before any run. Two rows (``m71``, ``m74``) left the table because
+The lane issue block's first 30 rows were drawn with ``mutate.py draw`` across
+its six files before any run. Two rows (``m71``, ``m74``) left the table because
 they do not build. Of the 28 that remain, 23 were killed by the ``tb_issue``
 tests of their first run. ``m78``, ``m86``, ``m87`` and ``m98`` survived every
 test of that run. Each faults the reclaiming of the holes that dropped
 operand jobs leave at the young end of the job ring, at a ring position that
 the random tests rarely reached, so the directed ``ring_young_drop``, the
 ``replace_*`` tests and ``random_drops`` were written for them from the
-specification. ``ring_young_drop`` seed 60 kills all four. Two of the new
-tests, ``random_drops_full`` and ``replace_full_middle``, fail on the design
-because holes in the middle of the ring count against the job depth, and are
-listed as known. ``m72``, which
+specification. ``ring_young_drop`` seed 60 killed all four. Once the ring
+closed the places of replaced instructions at once, no test left a run of
+holes at the young end and the four survived again. Such a run is still left
+by a kill of the youngest instructions beside a retire record that names the
+oldest killed tag with another scalar tag, so ``ring_stray_kill`` was written
+for them from the specification, and its seed 90 kills all four. Eight more
+rows (``m104`` to ``m111``) were drawn from the operand unit with the ring that
+closes dropped places, before any run, and all eight are killed. ``m72``, which
 drops ``i_rst_n`` from the top's ``o_rf_read_valid``, survives every test and
 is proved equivalent, because the operand unit already holds its read valid
 low in reset. ``make mutants`` and ``make ci`` run every row of the table.

@@ -254,7 +254,7 @@ Each of these has a directed test of its own, listed with the rest in
 
 | Figure | Target | Value | Make target |
 | --- | --- | --- | --- |
-| Tests of the three blocks | all pass | 339 of 348 runs, and the 9 known runs below: the 2 known MAU figure tests, `irq_latency` seed 2, `random_drops_full` seeds 44 to 46 and `replace_full_middle` seed 46 fail, and `irq_latency` seed 1 and `tb_sys sys_mem_from_zero` seed 3 pass here and fail only in the coverage build | `make test` |
+| Tests of the three blocks | all pass | 358 of 365 runs, and the 7 known runs below: the 2 known MAU figure tests, `irq_latency` seed 2 and `depth_last_read` seeds 80 and 81 fail, and `irq_latency` seed 1 and `tb_sys sys_mem_from_zero` seed 3 pass here and fail only in the coverage build | `make test` |
 | Replayed instructions that match QEMU | all | 85 of 85, 19 of them traps and trims | `make replay` |
 | Commit-caused stalls, translations within 3 cycles | under 2% of FU busy cycles | 0.62% at most over three seeds | `make test TESTS=tb:commit_stall` |
 | Trap answer after the settling translation report | at most 4 cycles | 4 cycles | `make test TESTS=tb:trap_latency` |
@@ -314,11 +314,11 @@ Each of these has a directed test of its own, listed with the rest in
 | Completion report in t that clears the last register a step waits for, to that step | by t + 3 | t + 3 | `make test TESTS=tb_issue:fig_completion` |
 | Older reader's step taken in t, to the held writer's step | by t + 3 | t + 2 | `make test TESTS=tb_issue:fig_war` |
 | Kill broadcast in t | nothing of a killed tag from t + 1 | none from t + 1 (9 steps and 2 beats presented in t) | `make test TESTS=tb_issue:fig_kill` |
-| Flops enabled after 32 idle cycles | at most 5% | 36 of 5,920 (0.61%) | `make test TESTS=tb_issue:power_idle` |
-| RTL line and branch coverage | 90%, not yet enforced | 99.3% of 591 lines and 100.0% of 140 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 28 rows: 27 killed, 1 proved equivalent (`m72`), none waived | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +6.2 ps | `make synth` |
-| Area, cells and flops before placement | none | 7,897.1 um2, 63,009 cells, 5,920 flops (5,884 behind clock gates, every gate's count equal to the RTL's) | `make synth` |
+| Flops enabled after 32 idle cycles | at most 5% | 36 of 5,951 (0.60%) | `make test TESTS=tb_issue:power_idle` |
+| RTL line and branch coverage | 90%, not yet enforced | 99.4% of 640 lines and 100.0% of 164 branches, no exclusions, and every cover point of its test-plan section hit | `make coverage` |
+| Mutants killed or proved equivalent | every row, at most two waived | 36 rows: 35 killed, 1 proved equivalent (`m72`), none waived | `make mutants` |
+| Worst setup slack at 400 MHz, slow corner, before placement | not negative | +2.5 ps | `make synth-avc_issue` |
+| Area, cells and flops before placement | none | 8,095.9 um2, 64,956 cells, 5,951 flops (5,915 behind clock gates, every gate's count equal to the RTL's) | `make synth-avc_issue` |
 
 ### Blocks joined
 
@@ -364,23 +364,16 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   formal proofs, and `make pnr` does not lay it out, so its layout, the
   equivalence check of a routed netlist and its gate-level runs have not been
   made. Its timing is known only from synthesis.
-- A memory instruction dropped by a replacing dispatch without a retire
-  record (`IERR_REPLACE`) leaves its job in the lane issue block's operand job
-  ring until the reads reach it, unless it is at the young end. Such holes
-  count against `JOB_DEPTH`, so an instruction that finds fewer than
-  `JOB_DEPTH` instructions owing reads can get `IERR_JOB_OVERFLOW`, and its
-  reads are not made. The specification allows that error only at
-  `JOB_DEPTH` instructions and says that an error changes no other
-  instruction. `tb_issue random_drops_full` (seeds 44 to 46) and
-  `replace_full_middle` (seed 46) fail on this and are listed as known in
-  `dv/tests.list`. `random_drops` and the other `replace_*` tests keep the
-  owed jobs and holes below the depth, so they pass.
-- The block skips a hole in its operand job ring in one cycle, so a run of
-  dropped jobs delays the next live job's first read by a cycle each. The
-  specification gives no figure for this, and the bench's own liveness bound
-  for an owed read is 16 cycles. In `replace_runs` seed 42 one read waited 11
-  cycles behind 11 holes. A run of 16 or more would fail the bound, and no
-  test makes one.
+- A memory instruction that joins the lane issue block in the cycle in which
+  the oldest owing instruction makes its last read gets `IERR_JOB_OVERFLOW`
+  when `JOB_DEPTH` instructions owed reads at the start of that cycle, and
+  its reads are not made. The block's full check leaves out the last read of
+  that cycle, which keeps the read off the push path. The reference model of
+  `tb_issue` counts the instructions owing reads after that cycle's read, so
+  `depth_last_read` (seeds 80 and 81) fails and is listed as known in
+  `dv/tests.list`. The specification ("finds `JOB_DEPTH` instructions with
+  outstanding reads") does not say whether a read made in the joining cycle
+  still counts.
 - The specification does not say whether a kill that names a tag in the
   cycle in which a dispatch replaces that tag without a retire record also
   drops the old instruction. The VCU model of `tb_issue` never sends such a
@@ -392,6 +385,24 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
   The random source of `tb_issue` draws every malformed index range at v16,
   so only the directed `malformed_index_wrap` has a range that wraps onto v0,
   and `random_malformed` runs with the block's assertions off.
+- The random source of `tb_issue` can draw vstart 256 for an instruction
+  with evl 256 (the range it draws from for vstart at or above evl ends at
+  255, below its start). The 8-bit vstart port then carries 0, while the
+  models keep 256, so the block rightly issues every group and the models
+  expect none. `random_drops` seed 117, which is not in `dv/tests.list`,
+  fails on this, and so does the same seed on the design before the job
+  ring change. The block was not at fault in that run. Seeds 100 to 140 of
+  `random_drops` were run, and 117 is the only one of them that fails.
+- When a retire record with the right scalar tag and a kill of the same tag
+  arrive in one cycle and no instruction of that tag is in the dispatch
+  stage, the reference model of `tb_issue` both frees and kills the old
+  instruction. By the specification the record frees it and its reads go
+  on, and the block made those reads in the one probe run of this case. The
+  VCU model never sends such a pair, so no listed test has it.
+- Some seeds outside `dv/tests.list` fail a test's own check that its
+  stimulus reached enough cases (for example "only N ... sent"), not a check
+  of the block: `random_kills` seed 112 and `stray_notices` seeds 107, 109
+  and 113, here and on the design before the job ring change.
 - In the bench that joins the three blocks, a step's registers and lane mask
   are checked only through the data they produce. `tb_issue` checks every
   field directly.
@@ -447,12 +458,12 @@ at reduced sizes, but the whole layout closed, so no reduced layout was made.
 - Timing margins beyond the clock uncertainty are thin. Before placement
   (`make synth`) the VCU closes at +50.0 ps (the path from `i_disp` to
   `o_disp_ready`), the MAU at +4.9 ps (the report unit's path from `i_ret`)
-  and the lane issue block at +6.2 ps (the path from a sequencer's head
-  register to the scoreboard's take registers). After routing the VCU's slow-corner setup
+  and the lane issue block at +2.5 ps (the path from an entry's shape
+  register through a sequencer's lane mask to its step register). After routing the VCU's slow-corner setup
   slack is +21.1 ps (`make pnr-avc_vcu`) and the MAU's fast-corner hold slack
   is +11.3 ps (`make pnr-avc_mau`). Unrelated one-line changes have moved
-  pre-placement slack by up to 60 ps in the VCU and 130 ps in the MAU, and by
-  tens of picoseconds in the lane issue block.
+  pre-placement slack by up to 60 ps in the VCU and 130 ps in the MAU, and
+  equivalent restructures by up to 200 ps in the lane issue block.
 - The MAU sends the first TLB request of a masked or indexed instruction
   whose beats come in the cycle after it 4 to 6 cycles after the instruction,
   against 3. The indexed walk spends one cycle more than the other modes on
